@@ -1,0 +1,252 @@
+Microarchitecture
+=================
+
+This document describes the units of Gigha-TWA and the contracts between
+them. What is visible at the block's ports and registers is specified in the
+interface specification, which takes precedence. Port names below are those
+of ``rtl/gtw_top.sv``, and shared types come from ``rtl/gtw_pkg.sv``.
+
+Data path
+---------
+
+Each ingest port feeds two lanes. Lane ``l`` takes record half ``l % 2`` of
+port ``l / 2``. A lane checks and classifies one record per cycle, hashes
+the key and queues the record for one of the counter banks. The crossbar
+grants each bank one queue head per cycle, and the bank performs one
+read-modify-write per cycle. Window control owns the boundaries and the two
+parity tables, and hands a closed table to the flush scanner. Late and early
+events and spilled updates travel through the side ring. The output merger
+shares the 256-bit stream between flush records and corrections.
+
+Every unit uses ``i_clk`` and the synchronous active-low ``i_rst_n``. All
+control state is reset. RAM contents are not, so the flush scanner clears
+both tables after reset before ingest opens.
+
+Port ingest (``gtw_port_rx``)
+-----------------------------
+
+The port is an AXI4-Stream slave with a registered TREADY and a two-beat skid
+buffer. TREADY is driven only while ``i_accept`` is high, and falls one cycle
+after ``i_accept`` falls, so a disable stops the port at a beat boundary.
+Beats already in the skid buffer are still delivered.
+
+The head beat is split into two record halves. A half whose TKEEP bits are
+all ones is present, all zeros is absent, and any other pattern is present
+with ``o_rec_keep_err`` set. The beat leaves the skid buffer in the cycle in
+which every present half has ``i_rec_ready`` high. In that cycle
+``o_rec_push[h]`` is high for each present half, and the lane must take the
+record. A beat with both halves absent leaves at once. ``i_rec_ready`` must
+not depend on ``o_rec_push``.
+
+``o_records`` counts the halves pushed in the cycle, ``o_backpressure`` is
+TVALID and not TREADY, and ``o_busy`` is high while the skid buffer holds a
+beat.
+
+Lane classifier (``gtw_lane_classifier``)
+------------------------------------------
+
+The classifier is a three-stage pipeline with a stall that runs back from the
+last stage. Stage 1 decodes and checks the record and starts the hash. A
+rejected record is dropped there with one counter pulse, reasons checked in
+the order TKEEP, version, type, reserved bytes. A watermark whose source is
+not below ``NUM_SOURCES`` or is disabled in ``i_source_enable`` is dropped
+there too (``o_cnt_wm_ignored``). Stage 2 continues the hash, and stage 3 is
+the last stage, the enqueue point.
+
+The hash is ``gtw_pkg::key_hash`` in three steps (``hash_step0`` to
+``hash_step2``), one per stage. The bank is ``hash[BANK_BITS-1:0]``, bucket 0
+is ``hash[HASH_BUCKET0_LSB +: 8]`` and bucket 1 is
+``hash[HASH_BUCKET1_LSB +: 8]``. A bank with fewer than 256 buckets uses the
+low bits of each bucket field.
+
+In the last stage, in every cycle in which it holds a record, the class is
+taken against the live ``i_bounds``:
+
+============  ==========================================  =====================
+Class         Event time ``t``                            Action
+============  ==========================================  =====================
+late          ``t < cur_start``                           side ring, kind late
+current       ``cur_start <= t < next_start``             enqueue, parity ``cur_index[0]``
+next          ``next_start <= t < next_end``              enqueue, parity ``!cur_index[0]``, held while ``i_table_open`` of that parity is low
+future        ``next_end <= t < far_end``                 held, ``o_force_req`` with ``o_force_window = cur_index``
+early         ``far_end <= t``                            side ring, kind early
+============  ==========================================  =====================
+
+A watermark record waits in the last stage until the 12-entry watermark FIFO
+has room. While ``i_freeze`` is high, no event leaves the last stage. An
+enqueue fires when ``o_enq_valid`` and ``i_enq_ready[o_enq_bank]`` are both
+high. A side-ring push never waits. ``o_cnt_events_in`` pulses when an event
+leaves the last stage, together with ``o_cnt_late`` or ``o_cnt_early`` when
+it goes to the side ring. A side entry for an event carries the source, the
+key, one impression or one click, the cost and the event time in ``stamp``.
+
+Lane queues (``gtw_lane_queues``)
+---------------------------------
+
+Each lane has one FIFO of ``QUEUE_DEPTH`` entries per bank, in flops.
+``o_enq_ready[b]`` is low when queue ``b`` is full, judged from the
+registered occupancy without credit for a pop in the same cycle.
+
+An enqueue is added into the tail entry of queue ``b`` instead of taking a
+new entry when all of these hold: the lane's previous enqueue also went to
+queue ``b``, the queue holds two or more entries, the tail holds exactly one
+record, and the tail has the same key and parity. An entry therefore holds
+one or two records. ``o_head`` and ``o_head_valid`` present each queue's
+head, and ``i_pop[b]`` removes it. ``o_parity_busy[p]`` is high while any
+entry of parity ``p`` is queued. ``o_occupancy`` is the registered
+occupancy of each queue.
+
+Bank crossbar (``gtw_bank_xbar``)
+---------------------------------
+
+For each bank the crossbar keeps a service count per lane, in records, as a
+small wrapping counter, and the age of each queue head in cycles (saturating).
+A lane is backlogged for a bank while its queue head is valid. Each cycle,
+among backlogged lanes, the grant goes to the lane with the smallest service
+count, then to the oldest head, then to the lowest lane number. Every other
+backlogged head with the same key and parity is merged into the same update
+when its lane's service count equals the granted lane's. Every served lane,
+granted or merged, has its count raised by the records it was served. A lane
+that is not backlogged has its count raised to the smallest count among
+backlogged lanes, so a lane cannot bank credit while idle.
+
+With these rules the service counts of backlogged lanes never differ by more
+than two, so the records served by two continuously backlogged lanes never
+differ by more than four over any interval, and no head waits more than six
+grants. The bound stated in the interface specification is eight cycles.
+
+The granted update is registered: ``o_upd_valid``, ``o_upd_tag`` (key, parity
+and buckets of the granted head), ``o_upd_mask`` (the served lanes) and
+``o_upd_counts`` (each served lane's counts, zero for the others). The bank
+sums the counts in its first stage. ``o_parity_busy`` reports the output
+register.
+
+Counter bank (``gtw_counter_bank``)
+-----------------------------------
+
+For each parity the bank has two sub-tables of ``BUCKETS`` buckets of
+``WAYS`` ways. Each way of each sub-table of each parity is one
+``gtw_ram_1r1w`` of ``BUCKETS`` words of ``table_entry_t``. An update reads
+bucket 0 in sub-table 0 and bucket 1 in sub-table 1 of its parity, compares
+the key with every way, and then either updates the hit way, inserts into a
+free way of the bucket with fewer valid ways (ties to sub-table 0, lowest
+free way first), or spills when both buckets are full. Counters saturate at
+their maximum. Updates to the same bucket can arrive at any spacing, and the
+bank forwards every write that its RAM read cannot see, matching on parity,
+sub-table and bucket. No stage holds key compare, way select and a counter
+add in series.
+
+A spill leaves on ``o_spill_valid`` with the key, parity and merged counts.
+``o_cnt_counted`` gives the events applied to the table in a cycle and
+``o_cnt_spilled`` the events spilled. ``o_live_count[p]`` counts valid entries
+of parity ``p`` and ``o_spill_events[p]`` the events spilled from it, and both
+return to zero on ``i_release[p]``. ``o_parity_busy[p]`` is high while any
+pipeline stage holds an update of parity ``p``, up to and including its RAM
+write.
+
+The flush port works on the parity that window control has handed over
+(``i_flush_owns``). ``i_fl_rd_en`` reads all ways of bucket ``i_fl_bucket`` of
+sub-table ``i_fl_sub`` of parity ``i_fl_parity``, and the data comes back on
+``o_fl_rd_data`` with ``o_fl_rd_valid`` one cycle later. ``i_fl_clear`` writes
+every way of the same bucket invalid in the same cycle, and the read still
+returns the old contents. ``i_fl_init`` writes every way of bucket
+``i_fl_bucket`` invalid in both sub-tables of both parities. The update path
+never writes a parity that it does not own, which is asserted.
+
+Watermark tracker (``gtw_wm_tracker``)
+--------------------------------------
+
+The tracker pops at most one watermark per cycle from the lane FIFOs,
+round-robin. It keeps the latest watermark, an active bit and an age per
+source. A watermark lower than the stored one is ignored and counted. Any
+other watermark is stored, and the source becomes active with age zero. A
+tick counter of ``i_tick_period`` cycles holds while ``i_stall`` is high, and
+each tick ages every source. A source whose age reaches ``i_idle_timeout`` is
+inactive, and a timeout of zero disables aging.
+
+The scan visits one source per cycle and keeps the running minimum over
+enabled, active sources. A watermark stored to a source that the current pass
+has already visited is folded into the running minimum. At the end of a pass
+that found an active source, ``o_eff_wm`` becomes the larger of its old value
+and the pass minimum. Reset and ``i_restart`` make every source active at
+zero, clear the effective watermark and restart the pass.
+
+Window control (``gtw_window_ctrl``)
+------------------------------------
+
+Window control holds the current window index, the four boundaries, the close
+threshold ``next_start + lateness`` and the state of each parity table
+(``table_state_e``). After reset both tables are clearing until
+``i_init_done``. ``o_ingest_open`` is high while the block is enabled, the
+clear has finished and no boundary load is in progress.
+
+A close of the current window needs the other table to be open, and is
+otherwise pending. Its causes are the watermark rule (``i_eff_wm`` at least
+the close threshold), a force-close request whose window equals the current
+index, and a drain. On a close the boundaries shift in one cycle, the far end
+having been computed ahead, and the closed parity goes to draining. A
+draining table goes to flushing when ``i_parity_busy`` of its parity has
+been low for two consecutive cycles, and window control then pulses
+``o_flush_start``. When the flush scanner reports done, the table returns to
+open and ``o_release`` pulses for that parity.
+
+Skip-ahead runs when both tables are open and empty, nothing of either parity
+is in flight, and the effective watermark is at least ``next_end`` plus the
+lateness. A shift-and-add search over multiples of the window length finds
+the window that contains the effective watermark minus the lateness, one step
+per cycle. Before the new boundaries are committed, ``o_freeze`` holds every
+lane's last stage for two cycles and the emptiness checks are taken again. If
+they fail, the skip is abandoned and the normal close rule applies. A
+committed skip sends one window-end command (``o_flush_scan`` low) that
+covers the skipped windows.
+
+``o_parity_window[p]`` gives the window that owns parity ``p``: the current
+index for the current parity, the index before it while that table drains or
+flushes, and the index after it otherwise.
+
+Flush scanner (``gtw_flush_scanner``)
+-------------------------------------
+
+After reset the scanner drives ``o_fl_init`` for every bucket once and then
+raises ``o_init_done``, which stays high until the next reset.
+
+A scan command reads one bucket per cycle, rotating across banks and
+sub-tables, with ``o_fl_clear`` in the same cycle. A read is issued only when
+the output FIFO has room for ``WAYS`` entries for it and for every read still
+in flight. Valid entries leave as result records. After the last bucket, the
+scanner sends the window-end record with the result count and the sum of
+``i_spill_events`` of the parity, and pulses ``o_done`` once the record has
+been accepted. A table whose live counts are all zero is not read. A command
+with ``i_scan`` low sends only the window-end record. ``o_active`` is high
+from the command until ``o_done``.
+
+Side ring (``gtw_side_ring``)
+-----------------------------
+
+The ring has eight inputs, four lanes and four banks, each with a two-entry
+staging buffer. An input that finds its staging buffer full is dropped and
+counted in events. Up to ``RING_COLUMNS`` staged entries move into the ring
+per cycle, at consecutive positions, position ``k`` going to column
+``k % RING_COLUMNS``. A spill takes the window of its parity from
+``i_parity_window`` as it is staged. The ring reads one entry per cycle and
+formats it as a correction record. ``o_half_full`` is high while more than
+half the ring is in use, and ``o_busy`` while any staging buffer holds an
+entry.
+
+Output merger (``gtw_out_merger``)
+----------------------------------
+
+The merger drives the output stream from one register that holds its contents
+while TREADY is low. While the ring is more than half full, corrections go
+first. Otherwise, while the flush has records, it gets seven beats of every
+eight and corrections the eighth. Outside a flush, corrections go first. A
+source with nothing to send never holds the other back.
+
+Registers (``gtw_regs``)
+------------------------
+
+The register block is the AXI4-Lite slave described in the interface
+specification. It holds the configuration and enable state, checks an enable
+for refusal reasons, keeps the 48-bit counters from the per-cycle increments
+in ``i_cnt_incr`` (registered once before the add), and records the peak
+occupancy of every queue.
