@@ -1,0 +1,44 @@
+# Gigha-TWA build and test
+
+include tools/tools.mk
+
+BUILD := build
+RTL_F := rtl/gtw.f
+FORMAL_F := rtl/gtw_formal.f
+TOP := gtw_top
+FORMAL_TOP := gtw_formal_top
+LINT_WAIVERS := rtl/gtw_lint.vlt
+
+.PHONY: all ci lint elab test clean
+
+all: ci
+
+ci: lint test elab
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+# Lint every shipped build with two front ends
+lint: | $(BUILD)
+	@echo "lint: full size"
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
+	slang --quiet -Weverything --top $(TOP) -f $(RTL_F)
+	@echo "lint: formal size"
+	verilator --lint-only -Wall --top-module $(FORMAL_TOP) $(LINT_WAIVERS) -f $(FORMAL_F)
+	slang --quiet -Weverything --top $(FORMAL_TOP) -f $(FORMAL_F)
+
+# Check the elaborated design for latches, loops and bad drivers
+elab: | $(BUILD)
+	@echo "elab: full size"
+	$(call ELAB_CMD,$(TOP),$(RTL_F))
+	@echo "elab: formal size"
+	$(call ELAB_CMD,$(FORMAL_TOP),$(FORMAL_F))
+
+# Run unit and top-level tests and the register header check
+test: | $(BUILD)
+	python3 dv/scripts/check_regs_header.py
+	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
+	  BUILD_DIR=$(abspath $(BUILD))/test dv/run_tests.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,96 @@
+# Gigha-TWA
+
+Gigha-TWA is a tumbling-window counter reduction engine for an ad-click
+analytics NIC. It takes event records from two 512-bit AXI4-Stream ports (two
+records per beat, four lanes), counts impressions, clicks and cost per ad ID
+in each window, and writes the results and any corrections to one 256-bit
+AXI4-Stream output. Windows close on a watermark rule. Software sees the block
+through AXI4-Lite registers. The design is SystemVerilog for one 333 MHz clock
+on ASAP7.
+
+```
+ port 0 ──► lane 0 ─┐                         ┌─► bank 0 ─┐
+ (512 b)  ► lane 1 ─┤   lane queues (4 x 4,   ├─► bank 1 ─┤  flush scanner ─┐
+ port 1 ──► lane 2 ─┤   8 deep) + crossbar    ├─► bank 2 ─┼─────────────────┤
+ (512 b)  ► lane 3 ─┘                         └─► bank 3 ─┘                 ├─► output merger ─► 256 b out
+     │ watermarks, force-close                    │ spills                  │
+     ▼                                            ▼                         │
+ watermark tracker + window control       late and spill ring (1,024) ──────┘
+                     AXI4-Lite registers and counters
+```
+
+## Features
+
+- Four lanes at one record per cycle each, two records per cycle sustained.
+- Key hash, bank select and window classification without a divider.
+- Four counter banks, each a d-left table of two sub-tables of 256 eight-way
+  buckets per window parity, with one read-modify-write per cycle and
+  forwarding between updates to the same bucket.
+- 16,384 keys per window, two windows open, ping-pong tables.
+- Fair crossbar that merges equal keys from different lanes.
+- Watermark tracking for 64 sources with idle timeout, regression filter and
+  monotonic effective watermark. Force-close by an event two windows ahead,
+  skip-ahead over empty windows, drain on request.
+- Late events, early events and spills leave as correction records through a
+  1,024-entry ring. Nothing stalls ingest for the ring.
+- 48-bit event counters, queue peak occupancy and status on AXI4-Lite, with a
+  C header in `include/gtw_regs.h`.
+
+## Record format
+
+An input record is 32 bytes, little endian.
+
+| Bytes | Field | Values |
+|---|---|---|
+| 0 | version | 1 |
+| 1 | type | 1 impression, 2 click, 3 watermark |
+| 2-3 | source ID | watermark source, 0 to 63 |
+| 4-7 | ad ID | key |
+| 8-13 | event time | ms (the watermark for type 3) |
+| 14-15 | reserved | 0 |
+| 16-19 | cost | micro-units |
+| 20-31 | reserved | 0 |
+
+Every output beat is one 32-byte record whose first byte gives its kind:
+result (1), window end (2), late correction (3), early correction (4) or spill
+correction (5). The interface specification in `doc/interface.rst` gives the
+field layouts, the window and watermark rules and the register map.
+
+## Queue depth
+
+Each lane has one queue per bank. The depth follows the back-pressure
+analysis of per-output queues under Bernoulli load in "Fair Queueing for
+Input-Buffered Switches with Back Pressure" (section 2). For ``N`` inputs at
+load ``p`` per input, equation (6) gives the mean total occupancy of one
+queue group as ``(N-1)/N * p^2 / (2(1-p))``. With four lanes at ``p = 0.5``
+this is 0.19 entries. Under Zipf keys the hottest bank runs near ``p = 0.65``,
+which gives 0.45 entries. Iterating the paper's Markov chain for the group
+total (binomial arrivals, one departure per cycle) gives a probability of
+2.3e-6 that a group holds nine or more entries at ``p = 0.5``, and 2.1e-4 at
+``p = 0.65``. A single queue of a group can only overflow when the whole
+group holds nine, so eight entries per queue meet the target of no
+back-pressure under uniform keys, with margin for skew.
+
+## Build and test
+
+You need Verilator, slang, Python 3 with NumPy, and the simulator and
+synthesis tools named in `tools/README.rst`. The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator and slang on the full-size and formal-size
+builds), `make test` (unit and top-level tests on fixed seeds, from random
+initial state, with assertions on) and `make elab` (a structural check of the
+elaborated design for latches, loops and undriven or multiply driven nets).
+`.ci/run` installs what is missing and calls it. Logs go to `build/`.
+
+Tool-specific commands live in `tools/`, which also says which tool runs each
+step. Known issues are listed in `doc/known_issues.rst`.
+
+## Results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| not measured yet | | | |
