@@ -45,13 +45,13 @@ run_one() {
 for dir in "$root"/dv/unit/*/; do
   unit=$(basename "$dir")
   [ -f "$dir/tb_$unit.sv" ] || continue
-  RANDOM_INIT_OPTS="${RANDOM_INIT_FMT:+$(printf "$RANDOM_INIT_FMT" 1 "gtw_$unit")}"
+  RANDOM_INIT_OPTS="${RANDOM_INIT_FMT:+$(printf -- "$RANDOM_INIT_FMT" 1 "gtw_$unit")}"
   run_one "unit:$unit" "tb_$unit" 1 "dv/unit/$unit/tb_$unit.sv"
 done
 
 # Top-level tests
 if [ -f "$root/dv/top/tests.txt" ]; then
-  RANDOM_INIT_OPTS="${RANDOM_INIT_FMT:+$(printf "$RANDOM_INIT_FMT" 1 gtw_top)}"
+  RANDOM_INIT_OPTS="${RANDOM_INIT_FMT:+$(printf -- "$RANDOM_INIT_FMT" 1 gtw_top)}"
   while read -r test seed; do
     case "$test" in ''|'#'*) continue ;; esac
     run_one "top:$test" tb_top "${seed:-1}" -f dv/top/tb.f "+TEST=$test"

@@ -35,16 +35,8 @@ package gtw_pkg;
   localparam int unsigned HASH_BUCKET0_LSB = 2;
   localparam int unsigned HASH_BUCKET1_LSB = 10;
 
-  // Input record fields (bit offsets in the 256-bit little-endian record)
-  localparam int unsigned REC_VERSION_LSB = 0;
-  localparam int unsigned REC_TYPE_LSB = 8;
-  localparam int unsigned REC_SOURCE_LSB = 16;
-  localparam int unsigned REC_AD_ID_LSB = 32;
-  localparam int unsigned REC_TIME_LSB = 64;
-  localparam int unsigned REC_RSVD0_LSB = 112;
+  // Input record reserved fields
   localparam int unsigned REC_RSVD0_W = 16;
-  localparam int unsigned REC_COST_LSB = 128;
-  localparam int unsigned REC_RSVD1_LSB = 160;
   localparam int unsigned REC_RSVD1_W = 96;
 
   localparam logic [7:0] RECORD_VERSION = 8'h01;
@@ -248,7 +240,7 @@ package gtw_pkg;
     CNT_NUM
   } counter_e;
 
-  // Nonlinear 32-bit key mixer, split into the pipeline's three steps
+  // Nonlinear 32-bit key mixer in three pipeline steps
   function automatic logic [HASH_W-1:0] hash_step0(input logic [HASH_W-1:0] value);
     logic [HASH_W-1:0] mixed;
     mixed = value ^ (value >> 16);

@@ -56,6 +56,7 @@ module gtw_top
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
   localparam int unsigned OCC_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LIVE_W = $clog2(2 * BUCKETS * WAYS + 1);
+  localparam int unsigned CNT_NUM_W = int'(CNT_NUM);
 
   // Configuration and control
   config_t                                    cfg;
@@ -180,7 +181,7 @@ module gtw_top
   logic [1:0]                                 table_live;
   logic                                       pipeline_busy;
   logic                                       ingest_stall;
-  logic [CNT_NUM-1:0][CNT_INCR_W-1:0]         cnt_incr;
+  logic [CNT_NUM_W-1:0][CNT_INCR_W-1:0]       cnt_incr;
 
   // Port ingest
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -497,12 +498,12 @@ module gtw_top
   always_comb begin
     parity_busy = xbar_parity_busy;
     table_live = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
       parity_busy |= queue_parity_busy[l];
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       parity_busy |= bank_parity_busy[b];
-      for (int p = 0; p < 2; p++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
         table_live[p] |= (live_count[b][p] != '0);
       end
     end
@@ -513,11 +514,11 @@ module gtw_top
   // Sum counter increments
   always_comb begin
     cnt_incr = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cnt_incr[CNT_RECORDS_PORT0 + p] = CNT_INCR_W'(port_records[p]);
-      cnt_incr[CNT_BACKPRESSURE_PORT0 + p] = CNT_INCR_W'(port_backpressure[p]);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cnt_incr[int'(CNT_RECORDS_PORT0) + int'(p)] = CNT_INCR_W'(port_records[p]);
+      cnt_incr[int'(CNT_BACKPRESSURE_PORT0) + int'(p)] = CNT_INCR_W'(port_backpressure[p]);
     end
-    for (int l = 0; l < NUM_LANES; l++) begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
       cnt_incr[CNT_EVENTS_IN] += CNT_INCR_W'(lane_cnt_events_in[l]);
       cnt_incr[CNT_EVENTS_LATE] += CNT_INCR_W'(lane_cnt_late[l]);
       cnt_incr[CNT_EVENTS_EARLY] += CNT_INCR_W'(lane_cnt_early[l]);
@@ -527,7 +528,7 @@ module gtw_top
       cnt_incr[CNT_REJECT_KEEP] += CNT_INCR_W'(lane_cnt_rej_keep[l]);
       cnt_incr[CNT_WM_IGNORED] += CNT_INCR_W'(lane_cnt_wm_ignored[l]);
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       cnt_incr[CNT_EVENTS_COUNTED] += CNT_INCR_W'(bank_cnt_counted[b]);
       cnt_incr[CNT_EVENTS_SPILLED] += CNT_INCR_W'(bank_cnt_spilled[b]);
     end
