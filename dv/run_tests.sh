@@ -9,7 +9,7 @@ sim=${SIM:?SIM must name the simulator command}
 seed_opt=${SIM_SEED:?}
 only=${TESTS:-}
 
-known=$(grep -oE '^- ``[a-z0-9_:]+``' "$root/doc/known_issues.rst" 2>/dev/null | tr -d '`- ' || true)
+known=$(grep -oE '^- ``[a-z0-9_:]+``' "$root/doc/known_issues.rst" 2>/dev/null | tr -d '` -' || true)
 
 passed=0
 failed=0
