@@ -14,6 +14,84 @@ module gtw_ram_1r1w #(
   input  logic [WIDTH-1:0]  i_wr_data
 );
 
+`ifdef GTW_RAM_MACROS
+  // Macro tile and the largest array kept in flops
+  localparam int unsigned MACRO_DEPTH = 128;
+  localparam int unsigned MACRO_WIDTH = 64;
+  localparam int unsigned MACRO_ADDR_W = 7;
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+
+  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    logic [ROW_W-1:0]              rd_row;
+    logic [ROW_W-1:0]              wr_row;
+    logic [ROW_W-1:0]              rd_row_r;
+    logic [MACRO_ADDR_W-1:0]       rd_word;
+    logic [MACRO_ADDR_W-1:0]       wr_word;
+    logic [PADDED_W-1:0]           wr_data_padded;
+    logic [ROWS-1:0][PADDED_W-1:0] row_data;
+
+    // Split addresses into macro row and word
+    always_comb begin
+      rd_row = '0;
+      wr_row = '0;
+      rd_word = MACRO_ADDR_W'(i_rd_addr);
+      wr_word = MACRO_ADDR_W'(i_wr_addr);
+      if (ROWS > 1) begin
+        rd_row = ROW_W'(i_rd_addr >> MACRO_ADDR_W);
+        wr_row = ROW_W'(i_wr_addr >> MACRO_ADDR_W);
+      end
+      wr_data_padded = PADDED_W'(i_wr_data);
+    end
+
+    // Remember the row of the last read
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_row_r <= rd_row;
+      end
+    end
+
+    // Only the addressed row reads, so every other row keeps its last word.
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(r);
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        fakeregfile_128x64 u_macro (
+          .rclk     (i_clk),
+          .ren_in   (i_rd_en && (rd_row == ROW_INDEX)),
+          .raddr_in (rd_word),
+          .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wclk     (i_clk),
+          .wen_in   (i_wr_en && (wr_row == ROW_INDEX)),
+          .waddr_in (wr_word),
+          .wdata_in (wr_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in ({MACRO_WIDTH{1'b1}})
+        );
+      end
+    end
+
+    assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
+  end else begin : g_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    // Read returns the old word when the write hits the same address
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem[i_rd_addr];
+      end
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rd_data_r;
 
@@ -28,6 +106,7 @@ module gtw_ram_1r1w #(
   end
 
   assign o_rd_data = rd_data_r;
+`endif
 
 `ifndef SYNTHESIS
   a_rd_addr_range : assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH));
