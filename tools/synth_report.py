@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+"""Synthesis figures of gatesyn's reports against the area and timing targets."""
+
+import argparse
+import math
+import re
+import sys
+from pathlib import Path
+
+FLOP_TARGET = 45000
+SRAM_TARGET_BITS = 5_100_000
+CLOCK_PERIOD_PS = 3000
+DERIVED_QUEUE_DEPTH = 8
+SEQUENTIAL_CELL = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHL|DLL)")
+IDENTIFIER = r"(\\\S+|[A-Za-z_][\w$]*)"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def find(pattern, text, what):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        raise ReportError(f"no {what} found")
+    return match
+
+
+def plain_name(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+# Figures of report_results
+def parse_results(out_dir):
+    text = read(out_dir / "results.txt")
+    figures = {}
+    for key in ("cells", "registers", "area", "worst slack", "total negative slack"):
+        figures[key] = find(rf"^{key}\s+(-?[\d.]+|none)\s*$", text, f"'{key}' in results.txt").group(1)
+    if figures["worst slack"] == "none":
+        raise ReportError("results.txt has no timed path")
+    return figures
+
+
+# Cell counts and areas of report_cell_usage -flat
+def parse_cells(out_dir, macro):
+    text = read(out_dir / "cells.txt")
+    rows = re.findall(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)\s*$", text, re.MULTILINE)
+    if not rows:
+        raise ReportError("no cell rows in cells.txt")
+    flops = sum(int(count) for count, _, cell in rows if SEQUENTIAL_CELL.match(cell))
+    macros = sum(int(count) for count, _, cell in rows if cell == macro)
+    macro_area = sum(float(area) for _, area, cell in rows if cell == macro)
+    total_area = float(find(r"^\s+\d+\s+([\d.]+)\s+cells\s*$", text, "cell total in cells.txt").group(1))
+    return flops, macros, macro_area, total_area
+
+
+# Paths of report_estimate, which time the layout estimate of FLOW-040
+def parse_estimate(out_dir):
+    text = read(out_dir / "estimate.txt")
+    paths = []
+    for block in re.split(r"\n\s*\n", text):
+        head = re.match(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)\s*$", block.strip(), re.MULTILINE)
+        if head:
+            paths.append({"start": head.group(1), "end": head.group(2), "slack": float(head.group(3)),
+                          "text": block.strip("\n")})
+    if not paths:
+        raise ReportError("no paths in estimate.txt")
+    return sorted(paths, key=lambda path: path["slack"])
+
+
+# Paths of report_checks on the netlist as written, worst first
+def parse_checks(out_dir):
+    text = read(out_dir / "paths.txt")
+    paths = []
+    for block in re.split(r"\n(?=Endpoint )", text.strip()):
+        end = find(r"^Endpoint (\S+), slack (-?[\d.]+)", block, "endpoint in paths.txt")
+        start = find(r"^Startpoint (\S+?),? ", block, "startpoint in paths.txt")
+        paths.append({"start": start.group(1), "end": end.group(1), "slack": float(end.group(2))})
+    if not paths:
+        raise ReportError("no paths in paths.txt")
+    return paths
+
+
+# Memory size of each RAM wrapper instance in the behavioural elaboration
+def parse_wrappers(out_dir, top, ram_module):
+    text = read(out_dir / "elab_behavioural.sv")
+    modules = {}
+    current = None
+    for line in text.splitlines():
+        header = re.match(rf"^module\s+{IDENTIFIER}\s*\(", line)
+        if header:
+            current = plain_name(header.group(1))
+            modules[current] = {"bits": None, "instances": []}
+            continue
+        if current is None:
+            continue
+        memory = re.match(r"^\s*reg\s*\[(\d+):(\d+)\]\s*mem\s*\[(\d+):(\d+)\]", line)
+        if memory and current.startswith(ram_module):
+            width = abs(int(memory.group(1)) - int(memory.group(2))) + 1
+            depth = abs(int(memory.group(4)) - int(memory.group(3))) + 1
+            modules[current]["bits"] = (depth, width)
+            continue
+        instance = re.match(rf"^\s*{IDENTIFIER}\s+{IDENTIFIER}\s*\($", line)
+        if instance:
+            modules[current]["instances"].append((plain_name(instance.group(1)), plain_name(instance.group(2))))
+    if top not in modules:
+        raise ReportError(f"top {top} not found in elab_behavioural.sv")
+
+    wrappers = {}
+
+    def walk(module, path):
+        for child, name in modules[module]["instances"]:
+            if child not in modules:
+                continue
+            child_path = f"{path}.{name}" if path else name
+            if child.startswith(ram_module):
+                if modules[child]["bits"] is None:
+                    raise ReportError(f"no memory found in wrapper {child_path}")
+                wrappers[child_path] = modules[child]["bits"]
+            else:
+                walk(child, child_path)
+
+    walk(top, "")
+    return wrappers
+
+
+# Macro instances of the netlist, grouped by the wrapper that holds them
+def parse_macros(out_dir, top, macro, wrappers):
+    text = read(out_dir / f"{top}.v")
+    names = [plain_name(name) for name in re.findall(rf"^\s*{re.escape(macro)}\s+{IDENTIFIER}\s*\(", text, re.MULTILINE)]
+    per_wrapper = {}
+    for name in names:
+        owners = [path for path in wrappers if name.startswith(path + ".")]
+        if not owners:
+            raise ReportError(f"macro {name} lies in no RAM wrapper")
+        owner = max(owners, key=len)
+        per_wrapper[owner] = per_wrapper.get(owner, 0) + 1
+    return len(names), per_wrapper
+
+
+# Peak queue occupancy of the line-rate test
+def parse_occupancy(test_log):
+    key = re.compile(r"\b(?:peak_queue_occupancy|queue_peak)\s*[=:]\s*(\S+)")
+    if not test_log.is_file():
+        return None, False, f"not measured: no test log {test_log}"
+    text = test_log.read_text()
+    lines = [line for line in text.splitlines() if line.startswith("MEASURED ") and key.search(line)]
+    if not lines:
+        return None, f"not measured: no MEASURED queue peak line in {test_log}"
+    value = key.search(lines[-1]).group(1)
+    if not value.isdigit():
+        raise ReportError(f"cannot read the occupancy in '{lines[-1]}'")
+    passed = "TEST PASSED" in text and "TEST FAILED" not in text
+    return int(value), passed, str(test_log)
+
+
+def verdict(passed):
+    return "PASS" if passed else "FAIL"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--macro", required=True)
+    parser.add_argument("--ram-module", default="gtw_ram_1r1w")
+    parser.add_argument("--test-log", required=True, type=Path)
+    args = parser.parse_args()
+
+    size = re.search(r"(\d+)x(\d+)$", args.macro)
+    if not size:
+        raise ReportError(f"cannot read depth and width from macro name {args.macro}")
+    macro_depth, macro_width = int(size.group(1)), int(size.group(2))
+    macro_bits = macro_depth * macro_width
+
+    print(f"report: reading {args.dir}")
+    log = read(args.dir / "synth.log")
+    estimate = find(r"\[FLOW-040\]\s*(.*)$", log, "FLOW-040 note in synth.log").group(1)
+    results = parse_results(args.dir)
+    flops, macros, macro_area, total_area = parse_cells(args.dir, args.macro)
+    estimate_paths = parse_estimate(args.dir)
+    netlist_paths = parse_checks(args.dir)
+    wrappers = parse_wrappers(args.dir, args.top, args.ram_module)
+    macro_instances, per_wrapper = parse_macros(args.dir, args.top, args.macro, wrappers)
+    occupancy, test_passed, occupancy_source = parse_occupancy(args.test_log)
+
+    # Cross-check counts of the two reports
+    if flops != int(results["registers"]):
+        raise ReportError(f"{flops} sequential cells but {results['registers']} registers in results.txt")
+    if macros != macro_instances:
+        raise ReportError(f"{macros} macros in cells.txt but {macro_instances} in the netlist")
+    for path, count in per_wrapper.items():
+        depth, width = wrappers[path]
+        expected = math.ceil(depth / macro_depth) * math.ceil(width / macro_width)
+        if count != expected:
+            raise ReportError(f"{path} ({depth} x {width}) has {count} macros, tiling needs {expected}")
+
+    logical_bits = sum(depth * width for path, (depth, width) in wrappers.items() if path in per_wrapper)
+    flop_wrappers = {path: dims for path, dims in wrappers.items() if path not in per_wrapper}
+    flop_ram_bits = sum(depth * width for depth, width in flop_wrappers.values())
+    sram_macro_bits = macros * macro_bits
+    worst = estimate_paths[0]
+    netlist_slack = float(results["worst slack"])
+
+    # Print figures
+    print()
+    print(f"Synthesis of {args.top}, slow corner, clock {CLOCK_PERIOD_PS} ps")
+    print(f"  cells                 {int(results['cells']):>12,}")
+    print(f"  cell area (um2)       {total_area:>12,.1f}")
+    print(f"    macros              {macro_area:>12,.1f}")
+    print(f"    standard cells      {total_area - macro_area:>12,.1f}")
+    print(f"  flops                 {flops:>12,}")
+    print(f"  RAM wrappers          {len(wrappers):>12,}  ({len(per_wrapper)} in macros, {len(flop_wrappers)} in flops)")
+    print(f"  wrapper bits in flops {flop_ram_bits:>12,}")
+    print(f"  SRAM logical bits     {logical_bits:>12,}  (DEPTH x WIDTH of wrappers in macros)")
+    print(f"  SRAM macro bits       {sram_macro_bits:>12,}  ({macros} x {args.macro}, {macro_bits:,} bits each)")
+    print(f"  worst setup slack ps  {worst['slack']:>12,.1f}  (layout estimate)")
+    print(f"  netlist slack ps      {netlist_slack:>12,.1f}  (ideal clock, nets left to layout unbuffered)")
+    print(f"  netlist negative sum  {float(results['total negative slack']):>12,.1f}")
+    print(f"  layout estimate       {estimate}")
+    if occupancy is None:
+        print(f"  peak queue occupancy  {'-':>12}  {occupancy_source}")
+    else:
+        outcome = "passed" if test_passed else "failed"
+        print(f"  peak queue occupancy  {occupancy:>12}  derived depth {DERIVED_QUEUE_DEPTH} "
+              f"(test {outcome}, {occupancy_source})")
+
+    print()
+    print(f"Worst path by the layout estimate, slack {worst['slack']:.1f} ps")
+    print(worst["text"])
+    failing = [path for path in estimate_paths if path["slack"] < 0]
+    if failing:
+        print()
+        print("Failing paths of the estimate:")
+        for path in failing:
+            print(f"  {path['slack']:>9.1f}  {path['start']} -> {path['end']}")
+    failing = [path for path in netlist_paths if path["slack"] < 0]
+    if failing:
+        print()
+        print(f"Netlist endpoints below zero among the {len(netlist_paths)} worst (nets not yet buffered):")
+        for path in failing[:10]:
+            print(f"  {path['slack']:>9.1f}  {path['start']} -> {path['end']}")
+
+    # Judge targets
+    checks = [
+        (f"flops at most {FLOP_TARGET:,}", flops <= FLOP_TARGET),
+        (f"SRAM logical bits at most {SRAM_TARGET_BITS:,}", logical_bits <= SRAM_TARGET_BITS),
+        (f"SRAM macro bits at most {SRAM_TARGET_BITS:,}", sram_macro_bits <= SRAM_TARGET_BITS),
+        (f"setup slack at least 0 at {CLOCK_PERIOD_PS} ps by the layout estimate", worst["slack"] >= 0),
+        (f"peak queue occupancy measured by a passing test, at most {DERIVED_QUEUE_DEPTH}",
+         occupancy is not None and test_passed and occupancy <= DERIVED_QUEUE_DEPTH),
+    ]
+    print()
+    for name, passed in checks:
+        print(f"{verdict(passed)}  {name}")
+    failed = sum(not passed for _, passed in checks)
+    print(f"{len(checks) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        sys.exit(2)
