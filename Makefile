@@ -1,6 +1,7 @@
 # Gigha-TWA build and test
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD := build
 RTL_F := rtl/gtw.f
@@ -9,7 +10,7 @@ TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 
-.PHONY: all ci lint elab test clean
+.PHONY: all ci lint elab test synth clean
 
 all: ci
 
@@ -39,6 +40,10 @@ test: | $(BUILD)
 	python3 dv/scripts/check_regs_header.py
 	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
 	  BUILD_DIR=$(abspath $(BUILD))/test dv/run_tests.sh
+
+# Synthesize the full-size design and check the area and timing targets
+synth: | $(BUILD)
+	$(SYNTH_RUN)
 
 clean:
 	rm -rf $(BUILD)
