@@ -330,7 +330,7 @@ Offset        Name                Access  Reset       Description
 0x004         VERSION             RO      0x00010000  major (31:16), minor (15:0)
 0x008         PARAMS              RO      see below   built sizes
 0x010         CTRL                RW      0           control bits
-0x014         STATUS              RO      0           state
+0x014         STATUS              RO      0x000000F0  state (tables clearing)
 0x020         WINDOW_LEN_LO       RW      0           window length in ms, bits 31:0
 0x024         WINDOW_LEN_HI       RW      0           bits 47:32 (15:0)
 0x028         ORIGIN_LO           RW      0           start of window 0 in ms, bits 31:0

@@ -83,7 +83,9 @@ key, one impression or one click, the cost and the event time in ``stamp``.
 Lane queues (``gtw_lane_queues``)
 ---------------------------------
 
-Each lane has one FIFO of ``QUEUE_DEPTH`` entries per bank, in flops.
+Each lane has one FIFO of ``QUEUE_DEPTH`` entries per bank, in flops. The
+queues do not use the shared FIFO, because a combine writes into the tail
+slot.
 ``o_enq_ready[b]`` is low when queue ``b`` is full, judged from the
 registered occupancy without credit for a pop in the same cycle.
 
@@ -136,6 +138,17 @@ bank forwards every write that its RAM read cannot see, matching on parity,
 sub-table and bucket. No stage holds key compare, way select and a counter
 add in series.
 
+The pipeline has five stages, counted from the crossbar's output register
+(S0), which also issues the RAM reads and sums the lane counts. S1 receives
+the RAM data, merges the writes that the read could not see (the write at the
+read's own clock edge and the write in S4), compares the key with every way
+and picks the hit way's counts. S2 merges the S4 write and the way and key
+chosen by the update one ahead, and chooses between hit, insert and spill. S3
+adds with saturation, taking the old counts from S4 when the update one ahead
+wrote the same way. S4 holds the write. An update therefore reaches its RAM
+write four cycles after S0. Each served lane carries one or two records, so a
+merged update carries at most eight events.
+
 A spill leaves on ``o_spill_valid`` with the key, parity and merged counts.
 ``o_cnt_counted`` gives the events applied to the table in a cycle and
 ``o_cnt_spilled`` the events spilled. ``o_live_count[p]`` counts valid entries
@@ -171,6 +184,12 @@ that found an active source, ``o_eff_wm`` becomes the larger of its old value
 and the pass minimum. Reset and ``i_restart`` make every source active at
 zero, clear the effective watermark and restart the pass.
 
+A watermark popped in cycle ``P`` is reflected in ``o_eff_wm`` by cycle
+``P + 2 * NUM_SOURCES + 3``. Two passes are needed at worst, because a pass
+that has already read the source holding the minimum keeps its old value.
+Under round-robin an entry waits at most about four cycles per entry ahead of
+it in its lane FIFO.
+
 Window control (``gtw_window_ctrl``)
 ------------------------------------
 
@@ -190,7 +209,13 @@ been low for two consecutive cycles, and window control then pulses
 ``o_flush_start``. When the flush scanner reports done, the table returns to
 open and ``o_release`` pulses for that parity.
 
-Skip-ahead runs when both tables are open and empty, nothing of either parity
+The busy input of a parity is remembered for one cycle, so that a record
+moving between two stages is never missed, and the drain decides whether a
+window holds data only after two quiet cycles. The window length and the
+lateness are captured when the boundaries are loaded, so the open windows keep
+their geometry. ``o_idle`` is registered and is low while the tables clear.
+
+Skip-ahead runs, enabled or not, when both tables are open and empty, nothing of either parity
 is in flight, and the effective watermark is at least ``next_end`` plus the
 lateness. A shift-and-add search over multiples of the window length finds
 the window that contains the effective watermark minus the lateness, one step

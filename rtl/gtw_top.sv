@@ -457,7 +457,8 @@ module gtw_top
     .NUM_PORTS  (NUM_PORTS),
     .NUM_BANKS  (NUM_BANKS),
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .NUM_SOURCES(NUM_SOURCES)
+    .NUM_SOURCES(NUM_SOURCES),
+    .WAYS       (WAYS)
   ) u_regs (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
