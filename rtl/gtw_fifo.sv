@@ -51,7 +51,8 @@ module gtw_fifo #(
     end
   end
 
-  assign o_data = slots_r[rd_ptr_r];
+  // Guard the read, since a depth that is not a power of two leaves pointer codes unused
+  assign o_data = (32'(rd_ptr_r) < DEPTH) ? slots_r[rd_ptr_r] : '0;
   assign o_empty = (count_r == '0);
   assign o_full = (count_r == COUNT_W'(DEPTH));
   assign o_count = count_r;
