@@ -3,6 +3,7 @@
 # Simulator
 SIM := poppy sim
 SIM_SEED := --seed
+SIM_ELAB := poppy elab
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Structural check of the whole design
