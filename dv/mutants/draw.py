@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from the RTL and add them to the mutant table."""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Unit of each RTL file, and the test that should catch a fault in it
+UNITS = {
+    "gtw_port_rx.sv": ("port_rx", "unit:port_rx"),
+    "gtw_lane_classifier.sv": ("lane_classifier", "unit:lane_classifier"),
+    "gtw_lane_queues.sv": ("lane_queues", "unit:lane_queues"),
+    "gtw_bank_xbar.sv": ("bank_xbar", "unit:bank_xbar"),
+    "gtw_counter_bank.sv": ("counter_bank", "unit:counter_bank"),
+    "gtw_wm_tracker.sv": ("wm_tracker", "unit:wm_tracker"),
+    "gtw_window_ctrl.sv": ("window_ctrl", "unit:window_ctrl"),
+    "gtw_flush_scanner.sv": ("flush_scanner", "unit:flush_scanner"),
+    "gtw_side_ring.sv": ("side_ring", "unit:side_ring"),
+    "gtw_out_merger.sv": ("out_merger", "unit:out_merger"),
+    "gtw_regs.sv": ("regs", "unit:regs"),
+}
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|valid|ready|pop|push|full|empty|busy|grant|state|enable|done|"
+    r"start|stall|hold|freeze|open|owns|release|fire|clear|take|go\b")
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("invert-equality", r"==", "!="),
+    ("invert-inequality", r"!=", "=="),
+    ("swap-and-or", r"&&", "||"),
+    ("swap-or-and", r"\|\|", "&&"),
+    ("flip-less", r"(?<![<=])<(?![<=])", ">="),
+    ("flip-greater-equal", r">=", "<"),
+    ("flip-less-equal", r"<=", ">"),
+    ("off-by-one-plus", r"\+ 1(?!['\w])", "+ 2"),
+    ("off-by-one-minus", r"- 1(?!['\w])", "- 2"),
+    ("swap-add-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("drop-negation", r"!(?=[a-z(])", ""),
+    ("stuck-one-bit", r"1'b1\b", "1'b0"),
+    ("stuck-zero-bit", r"1'b0\b", "1'b1"),
+]
+
+SKIP = re.compile(r"^\s*(//|input|output|logic|parameter|localparam|typedef|module|endmodule|"
+                  r"import|`|assert|a_[a-z_]+\s*:|end\b|begin\b|else\s*begin\s*$|\)|\}|function|"
+                  r"endfunction|return|for\b|generate|endgenerate|always|assign\s+o_cnt)")
+
+
+def candidates():
+    """Return logic lines that some operator can change, split by kind."""
+    pools = {"control": [], "data": []}
+    for name in sorted(UNITS):
+        path = ROOT / "rtl" / name
+        in_assertions = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if "`ifndef SYNTHESIS" in text:
+                in_assertions = True
+            if in_assertions:
+                if "`endif" in text:
+                    in_assertions = False
+                continue
+            if SKIP.match(text) or "i_rst_n" in text:
+                continue
+            if "<=" not in text and "=" not in text and "if (" not in text:
+                continue
+            if mutate(text, "probe")[0] is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            pools[kind].append(f"{name}:{number}")
+    return pools
+
+
+def shuffled(items, seed):
+    """Shuffle items with shuf, fed from a fixed byte stream."""
+    source = ROOT / "build" / "mutants" / f"random_{seed}.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    stream = b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096))
+    source.write_bytes(stream)
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+ASSIGNMENT = re.compile(r"^(\s*[\w\[\]\.]+\s*(<=|=)\s*)")
+
+
+def mutate(text, seed):
+    """Apply the first operator, in a per-line rotation, that changes the line.
+
+    The assignment operator itself is kept out of reach, so that a nonblocking
+    assignment is never turned into a comparison.
+    """
+    head = ASSIGNMENT.match(text)
+    prefix = head.group(1) if head else ""
+    body = text[len(prefix):]
+    start = int(hashlib.sha256(f"{seed}:{text}".encode()).hexdigest(), 16) % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        new, count = re.subn(pattern, replacement, body, count=1)
+        if count and new != body:
+            return name, prefix + new
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="gigha-twa-mutants")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+                if line and not line.startswith("#") and not line.startswith("id\t")]
+    taken = {f"{row[2]}:{row[3]}" for row in rows}
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
+
+    pools = candidates()
+    print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines")
+    half = args.count // 2
+    drawn = []
+    for kind, wanted in (("control", half), ("data", args.count - half)):
+        picked = 0
+        for place in shuffled(pools[kind], f"{args.seed}:{kind}:{next_id}"):
+            if picked == wanted:
+                break
+            if place in taken:
+                continue
+            name, number = place.split(":")
+            text = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(text, args.seed)
+            if operator is None:
+                continue
+            drawn.append((kind, name, int(number), operator, text.strip(), new.strip()))
+            taken.add(place)
+            picked += 1
+
+    with TABLE.open("a" if rows else "w") as table:
+        if not rows:
+            table.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n")
+            table.write("# the RTL and run against its test. Rows are only ever added.\n")
+            table.write("\t".join(COLUMNS) + "\n")
+        for kind, name, number, operator, old, new in drawn:
+            unit, test = UNITS[name]
+            row = [f"M{next_id:02d}", unit, f"rtl/{name}", str(number), kind, operator, old, new,
+                   test]
+            table.write("\t".join(row) + "\n")
+            print(f"draw: M{next_id:02d} {name}:{number} {kind} {operator}")
+            next_id += 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
