@@ -10,7 +10,7 @@ TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 
-.PHONY: all ci lint elab test synth clean
+.PHONY: all ci lint elab test mutants synth clean
 
 all: ci
 
@@ -23,10 +23,10 @@ $(BUILD):
 lint: | $(BUILD)
 	@echo "lint: full size"
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
-	slang --quiet -Weverything --top $(TOP) -f $(RTL_F)
+	slang --quiet -Weverything -Werror --top $(TOP) -f $(RTL_F)
 	@echo "lint: formal size"
 	verilator --lint-only -Wall --top-module $(FORMAL_TOP) $(LINT_WAIVERS) -f $(FORMAL_F)
-	slang --quiet -Weverything --top $(FORMAL_TOP) -f $(FORMAL_F)
+	slang --quiet -Weverything -Werror --top $(FORMAL_TOP) -f $(FORMAL_F)
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)
@@ -40,6 +40,10 @@ test: | $(BUILD)
 	python3 dv/scripts/check_regs_header.py
 	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
 	  BUILD_DIR=$(abspath $(BUILD))/test dv/run_tests.sh
+
+# Run the deliberate test bugs of the mutant table against their tests
+mutants: | $(BUILD)
+	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
 
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+BUILD = ROOT / "build" / "mutants"
+TIMEOUT_S = 600
+
+
+def read_rows():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        rows.append(dict(zip(["id", "unit", "file", "line", "kind", "operator", "old", "new",
+                              "test"], fields)))
+    return rows
+
+
+def read_waivers():
+    if not WAIVERS.exists():
+        return {}
+    waived = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line and not line.startswith("#"):
+            mutant, reason = line.split("\t", 1)
+            waived[mutant] = reason
+    return waived
+
+
+def test_command(test, file_list, seed):
+    """Build the simulator command of a unit or top-level test."""
+    sim = shlex.split(os.environ["SIM"])
+    seed_option = os.environ.get("SIM_SEED", "--seed")
+    kind, name = test.split(":")
+    if kind == "unit":
+        return sim + ["-f", str(file_list), f"dv/unit/{name}/tb_{name}.sv", "--top", f"tb_{name}",
+                      seed_option, seed]
+    return sim + ["-f", str(file_list), "-f", "dv/top/tb.f", "--top", "tb_top", seed_option, seed,
+                  f"+TEST={name}", f"+OUTDIR={BUILD}"]
+
+
+def run_mutant(row):
+    """Return the outcome of one mutant: killed, survived, no-build or line-gone."""
+    work = BUILD / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "rtl").mkdir(parents=True)
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line-gone", ""
+    text = lines[index]
+    lines[index] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
+    mutated = work / "rtl" / source.name
+    mutated.write_text("".join(lines))
+
+    file_list = work / "gtw.f"
+    entries = (ROOT / "rtl" / "gtw.f").read_text().split()
+    file_list.write_text("\n".join(str(mutated) if entry == row["file"] else entry
+                                   for entry in entries) + "\n")
+
+    log = work / "run.log"
+    elab = shlex.split(os.environ["SIM_ELAB"])
+    command = test_command(row["test"], file_list, "1")
+    build = subprocess.run(elab + command[len(shlex.split(os.environ["SIM"])):], cwd=ROOT,
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        log.write_text(build.stdout + build.stderr)
+        return row, "no-build", str(log)
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                timeout=TIMEOUT_S)
+        output = result.stdout + result.stderr
+        status = result.returncode
+    except subprocess.TimeoutExpired:
+        log.write_text("wall-clock time-out\n")
+        return row, "time-out", str(log)
+    log.write_text(output)
+    passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    return row, "survived" if passed else "killed", str(log)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("ids", nargs="*", help="mutant ids to run (default: all)")
+    args = parser.parse_args()
+
+    rows = [row for row in read_rows() if not args.ids or row["id"] in args.ids]
+    if not rows:
+        print("mutants: the table has no rows to run")
+        return 1
+    waived = read_waivers()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: running {len(rows)} deliberate test bugs on {args.jobs} jobs")
+
+    failures = 0
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, log in pool.map(run_mutant, rows):
+            counts[outcome] = counts.get(outcome, 0) + 1
+            note = ""
+            if outcome == "survived" and row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            elif outcome != "killed":
+                failures += 1
+            print(f"  {row['id']} {row['file']}:{row['line']} {row['operator']} "
+                  f"-> {row['test']}: {outcome}{note} {log}")
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"mutants: {summary}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
