@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD := build
 RTL_F := rtl/gtw.f
@@ -10,11 +11,11 @@ TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 
-.PHONY: all ci lint elab test mutants synth clean
+.PHONY: all ci lint elab test mutants synth pnr clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -48,6 +49,10 @@ mutants: | $(BUILD)
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)
 	$(SYNTH_RUN)
+
+# Lay out the reduced-size block and check routing, timing, equivalence and the gate-level test
+pnr: | $(BUILD)
+	$(PNR_RUN)
 
 clean:
 	rm -rf $(BUILD)
