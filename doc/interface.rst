@@ -346,8 +346,8 @@ Offset        Name                Access  Reset       Description
 0x058         CUR_START_HI        RO      0           bits 47:32
 0x05C         EFF_WM_LO           RO      0           effective watermark, bits 31:0
 0x060         EFF_WM_HI           RO      0           bits 47:32
-0x068         SOURCE_ACTIVE_0     RO      0           enabled and active sources 0 to 31
-0x06C         SOURCE_ACTIVE_1     RO      0           enabled and active sources 32 to 63
+0x068         SOURCE_ACTIVE_0     RO      all ones    enabled and active sources 0 to 31
+0x06C         SOURCE_ACTIVE_1     RO      all ones    enabled and active sources 32 to 63
 0x080+4l      QUEUE_PEAK_l        RO      0           lane ``l`` (0 to 3): byte ``b`` is the peak
                                                       occupancy of its queue for bank ``b``
 0x100+8i      COUNTER_i_LO        RO      0           counter ``i``, bits 31:0
@@ -372,10 +372,13 @@ Bit    Name           Access  Description
 
 Writing ENABLE from 0 to 1 is refused with SLVERR, leaving the block
 disabled, when the window length is zero, the lateness is not below the
-window length, no source is enabled, or ``origin + 3 * length`` does not fit
-in 48 bits. STATUS.REFUSE shows the reason. When the block is idle, an
+window length, no source is enabled, or ``origin + 4 * length`` does not fit
+in 48 bits. The block keeps boundaries up to four window lengths ahead of the
+current start, so event times and watermarks must stay below ``2^48 - 4 *
+length``. STATUS.REFUSE shows the reason. When the block is idle, an
 accepted enable starts a new run: window 0 starts at ``origin``, every enabled
-source is active at watermark zero and the effective watermark is zero. When
+source is active at watermark zero and the effective watermark is zero. The
+ingest ports become ready within 8 cycles of the enable response. When
 the block is not idle, an accepted enable resumes with the kept windows and
 watermarks.
 
@@ -480,7 +483,8 @@ Reset
 
 A reset clears every control register, counter, queue, staging buffer and
 window state, and sets the registers to their reset values. Table contents
-are not cleared by the reset itself. After reset the block clears both tables
+are not cleared by the reset itself. After reset every source is active at
+watermark zero. After reset the block clears both tables
 (about 260 cycles), and STATUS.INIT_DONE rises when it is done. No port
 accepts a transfer while ``i_rst_n`` is low. The register port accepts
 accesses from the first cycle after reset. The ingest ports stay not ready
@@ -502,3 +506,6 @@ Signal                                          Meaning
 ``u_xbar.o_pop[l][b]``                          the head is served in this cycle
 ``g_lane[l].u_queues.o_occupancy[b]``           queue occupancy
 ==============================================  =================================================
+
+A head entry is 86 bits: key (85:54), parity (53), bucket 1 (52:45), bucket 0
+(44:37), impressions (36:35), clicks (34:33) and cost (32:0).

@@ -66,7 +66,7 @@ module gtw_regs
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned HIGH_W = TIME_W - DATA_W;
   localparam int unsigned SUM_W = TIME_W + 1;
-  localparam int unsigned TRIPLE_W = TIME_W + 2;
+  localparam int unsigned SPAN_W = TIME_W + 2;
   localparam int unsigned SOURCE_VIEW_W = 2 * DATA_W;
   localparam int unsigned TICK_PERIOD_W = 16;
   localparam int unsigned IDLE_TIMEOUT_W = 12;
@@ -185,7 +185,7 @@ module gtw_regs
   refuse_e                                 refuse_r;
 
   // Enable checks
-  logic [TRIPLE_W-1:0]                     triple_len_r;
+  logic [SPAN_W-1:0]                       span_len_r;
   logic [SUM_W-1:0]                        far_end_sum;
   logic                                    len_zero_r;
   logic                                    lateness_high_r;
@@ -456,22 +456,23 @@ module gtw_regs
   assign o_enable_set = enable_set_r;
   assign o_drain_req = drain_req_r;
 
-  // Precompute the enable checks, one wide add per stage, reset to the checks of the reset values
-  assign far_end_sum = SUM_W'(origin_r) + SUM_W'(triple_len_r[TIME_W-1:0]);
+  // Precompute the enable checks, one wide add per stage, reset to the checks of the reset values.
+  // Window control keeps the boundary four lengths ahead, so that one must fit in 48 bits.
+  assign far_end_sum = SUM_W'(origin_r) + SUM_W'(span_len_r[TIME_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      triple_len_r    <= '0;
+      span_len_r      <= '0;
       len_zero_r      <= 1'b1;
       lateness_high_r <= 1'b1;
       no_source_r     <= 1'b0;
       overflow_r      <= 1'b0;
     end else begin
-      triple_len_r    <= TRIPLE_W'(window_len_r) + TRIPLE_W'({window_len_r, 1'b0});
+      span_len_r      <= {window_len_r, 2'b00};
       len_zero_r      <= (window_len_r == '0);
       lateness_high_r <= (lateness_r >= window_len_r);
       no_source_r     <= (source_enable_r == '0);
-      overflow_r      <= far_end_sum[TIME_W] || (triple_len_r[TRIPLE_W-1:TIME_W] != '0);
+      overflow_r      <= far_end_sum[TIME_W] || (span_len_r[SPAN_W-1:TIME_W] != '0);
     end
   end
 
@@ -604,9 +605,9 @@ module gtw_regs
 
 `ifndef SYNTHESIS
   logic [SUM_W:0] far_end_check;
-  logic [SUM_W:0] far_end_now;
+  logic [SUM_W+1:0] far_end_now;
   assign far_end_check = (SUM_W + 1)'(o_cfg.origin) + 3 * (SUM_W + 1)'(o_cfg.window_len);
-  assign far_end_now = (SUM_W + 1)'(origin_r) + 3 * (SUM_W + 1)'(window_len_r);
+  assign far_end_now = (SUM_W + 2)'(origin_r) + 4 * (SUM_W + 2)'(window_len_r);
 
   // Master side of the handshakes
   a_aw_held :
@@ -683,7 +684,7 @@ module gtw_regs
       write_exec && ctrl_target |-> (len_zero_r == (window_len_r == '0)) &&
       (lateness_high_r == (lateness_r >= window_len_r)) &&
       (no_source_r == (source_enable_r == '0)) &&
-      (overflow_r == (far_end_now > (SUM_W + 1)'({TIME_W{1'b1}}))));
+      (overflow_r == (far_end_now > (SUM_W + 2)'({TIME_W{1'b1}}))));
 `endif
 
 endmodule

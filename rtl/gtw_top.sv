@@ -538,7 +538,7 @@ module gtw_top
     cnt_incr[CNT_DROPPED_SPILL] = cnt_dropped_spill;
     cnt_incr[CNT_WM_REGRESSED] = CNT_INCR_W'(cnt_wm_regressed);
     cnt_incr[CNT_WM_ACCEPTED] = CNT_INCR_W'(cnt_wm_accepted);
-    cnt_incr[CNT_WINDOWS_CLOSED] = CNT_INCR_W'(cnt_closed);
+    cnt_incr[CNT_WINDOWS_CLOSED] = CNT_INCR_W'(cnt_closed) + CNT_INCR_W'(cnt_skip);
     cnt_incr[CNT_FORCE_CLOSES] = CNT_INCR_W'(cnt_force);
     cnt_incr[CNT_SKIP_AHEADS] = CNT_INCR_W'(cnt_skip);
     cnt_incr[CNT_RESULT_RECORDS] = CNT_INCR_W'(cnt_results);

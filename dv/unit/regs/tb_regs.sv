@@ -286,12 +286,12 @@ module tb_regs_bench
 
   // First enable refusal reason that applies
   function automatic logic [2:0] refusal();
-    logic [49:0] far_end;
-    far_end = 50'(m_origin) + 50'(m_window_len) * 3;
+    logic [51:0] far_end;
+    far_end = 52'(m_origin) + 52'(m_window_len) * 4;
     if (m_window_len == '0) return REFUSE_CODE_LEN;
     if (m_lateness >= m_window_len) return REFUSE_CODE_LATENESS;
     if ((m_source_enable & SOURCE_MASK) == '0) return REFUSE_CODE_SOURCE;
-    if (far_end > 50'h0_FFFF_FFFF_FFFF) return REFUSE_CODE_OVERFLOW;
+    if (far_end > 52'h0_FFFF_FFFF_FFFF) return REFUSE_CODE_OVERFLOW;
     return REFUSE_CODE_NONE;
   endfunction
 
@@ -1065,13 +1065,13 @@ module tb_regs_bench
     // Far end just past and just inside 48 bits
     length = 48'h0000_1234_5678;
     write_config48(REG_WINDOW_LEN_LO, length);
-    write_config48(REG_ORIGIN_LO, 48'(50'h1_0000_0000_0000 - 50'(length) * 3));
+    write_config48(REG_ORIGIN_LO, 48'(50'h1_0000_0000_0000 - 50'(length) * 4));
     expect_refuse(REFUSE_CODE_OVERFLOW, "refuse: far end at 2^48");
-    write_config48(REG_WINDOW_LEN_LO, 48'h8000_0000_0000);
+    write_config48(REG_WINDOW_LEN_LO, 48'h4000_0000_0000);
     write_config48(REG_ORIGIN_LO, 48'd0);
-    expect_refuse(REFUSE_CODE_OVERFLOW, "refuse: three lengths past 48 bits");
+    expect_refuse(REFUSE_CODE_OVERFLOW, "refuse: four lengths past 48 bits");
     write_config48(REG_WINDOW_LEN_LO, length);
-    write_config48(REG_ORIGIN_LO, 48'(50'h0_FFFF_FFFF_FFFF - 50'(length) * 3));
+    write_config48(REG_ORIGIN_LO, 48'(50'h0_FFFF_FFFF_FFFF - 50'(length) * 4));
     if (enable_set || enable) begin
       fail("enable changed by a refused write");
     end

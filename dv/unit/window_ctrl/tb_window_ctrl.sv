@@ -659,9 +659,9 @@ module tb_window_ctrl;
     force_win_hist[0] = force_window;
     drain_hist[0] = drain_open;
 
-    // Idle needs both tables open and empty, no flush and nothing in the pipeline
+    // Idle needs both tables open and empty, no flush and nothing in the pipeline; a boundary load may run
     prev_idle_ok = table_open == 2'b11 && !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
-        && (pending.size() == 0) && (enq_requests.size() == 0) && !scan_busy && !freeze;
+        && (pending.size() == 0) && (enq_requests.size() == 0) && !scan_busy;
 
     // Decide a load on enable the way the registers see it
     if (rst_n && enable_set) begin
