@@ -1,0 +1,43 @@
+// Top-level tests
+
+`include "test_basic.svh"
+`include "test_rate.svh"
+`include "test_storm.svh"
+`include "test_table.svh"
+`include "test_corner.svh"
+`include "test_watermark.svh"
+`include "test_windows.svh"
+`include "test_modes.svh"
+
+// Run the task test_<name>
+task automatic run_named_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "registers": test_registers();
+    "reset_traffic": test_reset_traffic();
+    "output_backpressure": test_output_backpressure();
+    "line_rate_uniform": test_line_rate_uniform();
+    "line_rate_zipf": test_line_rate_zipf();
+    "line_rate_datagram": test_line_rate_datagram();
+    "storm": test_storm();
+    "table_pressure": test_table_pressure();
+    "table_overflow": test_table_overflow();
+    "cost_saturation": test_cost_saturation();
+    "same_bucket": test_same_bucket();
+    "window_boundary": test_window_boundary();
+    "force_close_flush": test_force_close_flush();
+    "watermarks": test_watermarks();
+    "watermark_skew": test_watermark_skew();
+    "idle_stall": test_idle_stall();
+    "wm_rounds": test_wm_rounds();
+    "wm_timeout": test_wm_timeout();
+    "skip_gap": test_skip_gap();
+    "skip_race": test_skip_race();
+    "spill_flush": test_spill_flush();
+    "reset_modes": test_reset_modes();
+    "modes": test_modes();
+    "enable_refusals": test_enable_refusals();
+    "restart_origin": test_restart_origin();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask
