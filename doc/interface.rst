@@ -31,11 +31,23 @@ Port                   Dir    Width   Description
 ``o_m_axis_tlast``     out    1       output TLAST, high on every beat
 ``o_m_axis_tvalid``    out    1       output TVALID
 ``i_m_axis_tready``    in     1       output TREADY
-``i_s_axil_aw*``       in/out         AXI4-Lite write address (12-bit address)
-``i_s_axil_w*``        in/out         AXI4-Lite write data (32-bit data, 4 strobes)
-``o_s_axil_b*``        in/out         AXI4-Lite write response
-``i_s_axil_ar*``       in/out         AXI4-Lite read address
-``o_s_axil_r*``        in/out         AXI4-Lite read data and response
+``i_s_axil_awaddr``    in     12      write address
+``i_s_axil_awvalid``   in     1       write address valid
+``o_s_axil_awready``   out    1       write address ready
+``i_s_axil_wdata``     in     32      write data
+``i_s_axil_wstrb``     in     4       write byte strobes
+``i_s_axil_wvalid``    in     1       write data valid
+``o_s_axil_wready``    out    1       write data ready
+``o_s_axil_bresp``     out    2       write response (OKAY or SLVERR)
+``o_s_axil_bvalid``    out    1       write response valid
+``i_s_axil_bready``    in     1       write response ready
+``i_s_axil_araddr``    in     12      read address
+``i_s_axil_arvalid``   in     1       read address valid
+``o_s_axil_arready``   out    1       read address ready
+``o_s_axil_rdata``     out    32      read data
+``o_s_axil_rresp``     out    2       read response (OKAY or SLVERR)
+``o_s_axil_rvalid``    out    1       read data valid
+``i_s_axil_rready``    in     1       read data ready
 =====================  =====  ======  ==============================================
 
 Port ``p`` of the ingest arrays is bits ``[512p +: 512]`` of the packed TDATA
@@ -48,18 +60,18 @@ Each ingest beat carries two 32-byte records: record 0 in bytes 0 to 31
 (TDATA bits 255:0) and record 1 in bytes 32 to 63. A record is little endian,
 so byte 0 of a record is its TDATA bits 7:0.
 
-=============  =======  ======  =====================================================
-Field          Bytes    Bits    Legal values
-=============  =======  ======  =====================================================
-version        0        7:0     1
-type           1        15:8    1 impression, 2 click, 3 watermark
-source ID      2-3      31:16   any for events; below 64 and enabled for watermarks
-ad ID          4-7      63:32   any (the key)
-event time     8-13     111:64  milliseconds; for a watermark, the watermark
-reserved       14-15    127:112 zero
-cost           16-19    159:128 micro-units, any                                      
-reserved       20-31    255:160 zero
-=============  =======  ======  =====================================================
+=============  =======  ========  ==========================================================
+Field          Bytes    Bits      Legal values
+=============  =======  ========  ==========================================================
+version        0        7:0       1
+type           1        15:8      1 impression, 2 click, 3 watermark
+source ID      2-3      31:16     any for events, below 64 and enabled for watermarks
+ad ID          4-7      63:32     any (the key)
+event time     8-13     111:64    milliseconds (for a watermark, the watermark)
+reserved       14-15    127:112   zero
+cost           16-19    159:128   micro-units, any
+reserved       20-31    255:160   zero
+=============  =======  ========  ==========================================================
 
 The cost of every impression and click is added to its ad ID's cost sum. The
 cost field of a watermark record is ignored.

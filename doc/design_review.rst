@@ -1,0 +1,189 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later from the same two documents. Each
+row is a case that broke the plan, with its severity, the fix or the reason
+for none, and the test or run that covers it. Test names are those of
+``make test`` (``unit:`` and ``top:`` prefixes).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Two updates to one key a few cycles apart: the second reads the
+       bucket before the first has written it, so counts are lost or the key
+       takes a second way. The same bucket index in the other parity table
+       forwards the wrong window's entry.
+     - serious
+     - Every write between an update's read and its tag stage is merged into
+       its view of the bucket, matched on parity, sub-table and bucket.
+     - ``unit:counter_bank`` (every spacing 1 to 8, both parities),
+       ``top:same_bucket``, the bank proof of ``make formal``
+   * - DR2
+     - A current-window record still in a lane at a close is either written
+       after the flush or waits behind a held ``w+2`` record that waits for
+       the flush, and the port hangs. A level force-close request closes
+       ``w+1`` early.
+     - serious
+     - Records are classified at the enqueue point against the live
+       boundaries in every cycle they wait. Held records carry no parity.
+       The drain watches queues, crossbar and bank stages. A force-close names
+       its window and a stale one is ignored.
+     - ``top:force_close_flush``, ``unit:lane_classifier``,
+       ``unit:window_ctrl``, the window control proof of ``make formal``
+   * - DR3
+     - 12,288 keys in two sub-tables of 512 four-way buckets spill about
+       0.4% of keys, and a linear hash on consecutive IDs spills over 1%.
+     - serious
+     - Two sub-tables of 256 eight-way buckets and a nonlinear multiply and
+       xor-shift hash.
+     - ``top:table_pressure`` (no spill in 36,864 keys)
+   * - DR4
+     - Every source idles out and the pass minimum keeps its all-ones start,
+       so every later event is late.
+     - serious
+     - A pass with no active source leaves the watermark unchanged. Enable
+       with no enabled source is refused.
+     - ``top:wm_timeout``, ``top:enable_refusals``, ``unit:wm_tracker``
+   * - DR5
+     - Disable and enable reloads the boundaries and renames window 5's
+       table. A length write mid-flush is accepted. A drain under traffic
+       never ends.
+     - serious
+     - Enable loads the boundaries only from idle, configuration writes need
+       disabled and idle, drain only while disabled.
+     - ``top:modes``, ``top:enable_refusals``, ``unit:regs``,
+       ``unit:window_ctrl``
+   * - DR6
+     - After a long quiet gap, or with an origin far behind the stream, every
+       event is early and no window closes.
+     - serious
+     - Skip-ahead by a shift-and-add search with one window-end record for
+       the skipped range. Enable refuses length 0, lateness not below the
+       length, and boundary overflow.
+     - ``top:skip_gap``, ``top:enable_refusals``, ``unit:window_ctrl``
+   * - DR7
+     - Two flush reads issued on consecutive cycles both see room for one
+       bucket, and up to sixteen entries arrive for eight places.
+     - moderate
+     - Credits reserve a full bucket for every read in flight.
+     - ``unit:flush_scanner`` (long output back-pressure),
+       ``top:output_backpressure``
+   * - DR8
+     - A source rejoins below the others after the scan has passed it, and
+       the window closes while it is behind.
+     - moderate
+     - A watermark written to a source already visited is folded into the
+       running minimum.
+     - ``unit:wm_tracker``, ``top:wm_timeout`` (rejoin)
+   * - DR9
+     - Two backlogged lanes, one combining: ties always go to the reference
+       and the served records reach 198 against 99.
+     - moderate
+     - Service counted in records for every served lane, entries of at most
+       two records, no merge for a lane ahead of the granted one.
+     - ``unit:bank_xbar``, ``top:storm``, the crossbar proof of
+       ``make formal``
+   * - DR10
+     - A full-table flush with corrections taking every other beat outlasts
+       the gap before window ``w+2``.
+     - moderate
+     - Corrections get one beat in eight during a flush, and the
+       specification states the window-length condition.
+     - ``unit:out_merger``, ``top:line_rate_uniform``
+   * - DR11
+     - A round of 64 watermarks at the mean rate overflows four-entry lane
+       FIFOs.
+     - moderate
+     - Twelve-entry watermark FIFOs per lane.
+     - ``top:wm_rounds``, ``unit:wm_tracker`` (64 back to back)
+   * - DR12
+     - The host stalls the output longer than the idle timeout, every source
+       ages out and the first port released closes windows on one source.
+     - moderate
+     - The age tick holds while the block holds a port not ready.
+     - ``top:idle_stall``, ``unit:wm_tracker``
+   * - DR13
+     - Combined and merged entries dropped at a full ring are counted as one
+       event each, and conservation fails.
+     - moderate
+     - Drop, spill and correction counters count events.
+     - ``top:table_overflow``, ``unit:side_ring``
+   * - DR14
+     - Whole datagrams of 46 records back to back give 8 to 13 back-pressure
+       cycles per 100K with eight-entry queues.
+     - moderate
+     - None. The depth of eight is the requirement's, sized from Bernoulli
+       arrivals. The datagram case is measured and reported beside it.
+     - ``top:line_rate_datagram`` (35 back-pressure cycles in 103,285)
+   * - DR15
+     - A 330-bit ring entry leaves 0.2% SRAM margin.
+     - minor
+     - Ring entries of 141 bits.
+     - ``make synth`` (SRAM bits)
+   * - DR16
+     - Grant, cross-lane merge and a 42-bit sum in one cycle come to about
+       2.7 ns of 3.0.
+     - minor
+     - The merge sum is formed in the bank's first stage.
+     - ``make synth`` (worst slack)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - An event for the current window reaches its lane during the
+       skip-ahead search, is queued with the current parity, and is counted
+       in the window that the skip opens.
+     - serious
+     - Lanes are frozen for two cycles before the commit, and the skip is
+       abandoned unless both tables are still empty with nothing in flight.
+     - ``top:skip_race``, ``unit:window_ctrl``
+   * - R2-2
+     - One lane sends one-record heads and another two-record heads. The
+       reference rule credits the two-record lane double and the served
+       spread grows without limit.
+     - serious
+     - Grants go to the smallest service count in records, then the oldest
+       head. The counts of backlogged lanes stay within two of each other.
+     - ``unit:bank_xbar`` (mixed storm), the crossbar proof of
+       ``make formal``
+   * - R2-3
+     - A lane that used a bank alone builds up a large negative lag and then
+       starves when another lane joins.
+     - serious
+     - A lane that is not backlogged has its service count raised to the
+       smallest count among backlogged lanes.
+     - ``unit:bank_xbar`` (late joiner), the crossbar proof of
+       ``make formal``
+   * - R2-4
+     - A long flush gives the ring one beat in eight, so spills from a full
+       next table overflow the ring while the output has room.
+     - moderate
+     - While the ring is more than half full, corrections go first.
+     - ``top:spill_flush``, ``unit:out_merger``
+   * - R2-5
+     - A second run with an earlier origin, enabled from idle without a
+       reset, keeps the old effective watermark, so every event is late.
+     - moderate
+     - Enable from idle clears the effective watermark and restarts the scan.
+     - ``top:restart_origin``, ``unit:wm_tracker`` (restart)
