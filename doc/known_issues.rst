@@ -5,3 +5,25 @@ Each line names a test, a missed target or a missing feature, and gives the
 reason. A test named here still runs in ``make test``, and its failure is
 reported without failing the run.
 
+Missed targets and weaknesses
+-----------------------------
+
+- SRAM in macro bits: the RAM wrappers hold 4,895,744 bits, within the 5.1
+  Mbit target, but the platform's 1R1W macros are 64 bits wide, so the
+  145-bit table entries and 141-bit ring entries occupy 6,488,064 macro bits
+  (``make synth``). A macro closer to the entry width, or packing two ways
+  per word with the write mask, would recover most of it.
+- The skip-ahead search and the boundary adds of window control carry one
+  48-bit subtract or add and a select per cycle. Synthesis meets 3.0 ns on its
+  layout estimate, but the netlist as written, before buffering, misses by
+  up to 300 ps on these paths (``make synth``).
+- Impression and click counters cannot reach saturation in a top-level test
+  (2^32 events). Their saturation is tested in ``unit:counter_bank`` by
+  preloading the RAM model.
+- The whole top-level testbench is one module, and Verilator compiles it
+  slowly with C++ optimization on, so ``make coverage`` compiles without it.
+
+Failing tests
+-------------
+
+None at present.

@@ -91,6 +91,29 @@ step. Known issues are listed in `doc/known_issues.rst`.
 
 ## Results
 
+Figures from the runs of the named make targets on the current design.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| not measured yet | | | |
+| Flops, full size | at most 45,000 | 36,669 | `make synth` |
+| SRAM, RAM wrapper bits | at most 5.1 Mbit | 4,895,744 | `make synth` |
+| SRAM, macro bits (64-bit-wide 1R1W macros) | | 6,488,064 | `make synth` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate | at least 0 | +13.6 ps | `make synth` |
+| Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
+| Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
+| Back-pressure cycles, Zipf keys, 200K events | at most 1% | 0 | `make test` (`top:line_rate_zipf`) |
+| Back-pressure cycles, datagrams of 46 records | reported | 35 of 103,285 (0.034%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
+| Spread of records served, storm | at most 4 | 3 | `make test` (`top:storm`) |
+| Longest head wait, storm | at most 8 cycles | 5 | `make test` (`top:storm`) |
+| Spilled keys at 12,288 keys per window | below 1 in 10,000 | 0 of 36,864 | `make test` (`top:table_pressure`) |
+| Close latency after the completing watermark | at most 224 cycles | 106 | `make test` (`top:watermark_skew`) |
+| Line and branch coverage of the RTL | at least 90% | 99.8% and 99.5% | `make coverage` |
+| Mutants killed | 30 | 30 of 30 | `make mutants` |
+
+The SRAM target is judged on the bits of the RAM wrappers, as in the area
+budget. The platform's 1R1W macros are 64 bits wide, so a 145-bit table entry
+takes three of them and the macro count gives 6.5 Mbit. This is listed in
+`doc/known_issues.rst`.
+
+`make formal` runs the proofs described in `doc/test_plan.rst`. `make
+synth`, `make formal` and `make coverage` run outside CI.
