@@ -11,7 +11,7 @@ TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 
-.PHONY: all ci lint elab test mutants synth pnr clean
+.PHONY: all ci lint elab test mutants formal coverage synth pnr clean
 
 all: ci
 
@@ -45,6 +45,14 @@ test: | $(BUILD)
 # Run the deliberate test bugs of the mutant table against their tests
 mutants: | $(BUILD)
 	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
+
+# Prove the formal properties at the formal size
+formal: | $(BUILD)
+	BUILD_DIR=$(abspath $(BUILD))/formal formal/run_formal.sh
+
+# Measure line and branch coverage of the RTL over every test
+coverage: | $(BUILD)
+	python3 dv/scripts/coverage.py
 
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)
