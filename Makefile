@@ -28,6 +28,9 @@ lint: | $(BUILD)
 	@echo "lint: formal size"
 	verilator --lint-only -Wall --top-module $(FORMAL_TOP) $(LINT_WAIVERS) -f $(FORMAL_F)
 	slang --quiet -Weverything -Werror --top $(FORMAL_TOP) -f $(FORMAL_F)
+	@echo "lint: layout size"
+	verilator --lint-only -Wall --top-module gtw_layout_top $(LINT_WAIVERS) -f layout/gtw_layout.f
+	slang --quiet -Weverything -Werror --top gtw_layout_top -f layout/gtw_layout.f
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)

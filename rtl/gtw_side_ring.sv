@@ -157,7 +157,7 @@ module gtw_side_ring
       stage_pop[i] = !stage_empty[i] && (32'(rank[i]) < 32'(move_limit));
       waiting += RANK_W'(!stage_empty[i]);
     end
-    move_count = (32'(waiting) < 32'(move_limit)) ? MOVE_W'(waiting) : move_limit;
+    move_count = (32'(waiting) < 32'(move_limit)) ? MOVE_W'(32'(waiting)) : move_limit;
   end
 
   // Restart the priority after the last input served
