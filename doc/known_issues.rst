@@ -23,6 +23,16 @@ Missed targets and weaknesses
 - The whole top-level testbench is one module, and Verilator compiles it
   slowly with C++ optimization on, so ``make coverage`` compiles without it.
 
+- The layout runs at a reduced size that still synthesizes to 70,542 cells,
+  above the 40,000 at which a unit-by-unit layout is expected. About 45,000
+  cells (registers, window control, ingest, flush, ring and output) do not
+  shrink with the table parameters.
+- Equivalence of the routed netlist is proved in two steps, RTL to the
+  synthesized netlist and that netlist to the routed one. A direct proof of
+  the RTL against an earlier routed netlist ended not equivalent at
+  ``o_s_axil_bresp[1]`` after 258 frames. Random co-simulation of the two
+  netlists showed no difference, and the cause has not been found.
+
 Failing tests
 -------------
 

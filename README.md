@@ -109,6 +109,17 @@ Figures from the runs of the named make targets on the current design.
 | Close latency after the completing watermark | at most 224 cycles | 106 | `make test` (`top:watermark_skew`) |
 | Line and branch coverage of the RTL | at least 90% | 99.8% and 99.5% | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.214 ns, +1.409 ns | `make pnr` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.054 ns, +0.019 ns | `make pnr` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0, 0 | `make pnr` |
+
+`make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`): both ports
+and all four lanes, two banks of 32 buckets of two ways, four sources, queue
+depth 4 and a ring of 4 x 32 entries, so that the tables and the ring are
+still built from macros. It synthesizes to 70,542 cells and 60 macros. Every
+net routes with no DRC violation, setup slack is +0.214 ns at the slow corner
+and +1.409 ns at the fast one, hold slack is +0.054 ns and +0.019 ns, the
+equivalence proofs pass, and the gate-level test passes.
 
 The SRAM target is judged on the bits of the RAM wrappers, as in the area
 budget. The platform's 1R1W macros are 64 bits wide, so a 145-bit table entry
@@ -116,4 +127,4 @@ takes three of them and the macro count gives 6.5 Mbit. This is listed in
 `doc/known_issues.rst`.
 
 `make formal` runs the proofs described in `doc/test_plan.rst`. `make
-synth`, `make formal` and `make coverage` run outside CI.
+synth`, `make pnr`, `make formal` and `make coverage` run outside CI.
