@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and again later from the same two documents. Each
+The plan was reviewed before design work from the requirements and the plan
+alone, and again later from the same two documents. Each
 row is a case that broke the plan, with its severity, the fix or the reason
 for none, and the test or run that covers it. Test names are those of
 ``make test`` (``unit:`` and ``top:`` prefixes).

@@ -6,8 +6,8 @@ initial state, with the RTL assertions on. Unit tests check one unit against a
 reference written in their own testbench. Top-level tests drive the block at
 its ports through bus models and check every output record against the
 transaction-level model and, for data tests, against an independent NumPy
-group-by of the event file (``dv/scripts/groupby.py``). The verifiers wrote
-the top-level tests from the interface specification without reading the RTL.
+group-by of the event file (``dv/scripts/groupby.py``). The top-level tests
+were written from the interface specification without reference to the RTL.
 
 Use cases
 ---------
