@@ -54,7 +54,7 @@ if [ -f "$root/dv/top/tests.txt" ]; then
   RANDOM_INIT_OPTS="${RANDOM_INIT_FMT:+$(printf -- "$RANDOM_INIT_FMT" 1 gtw_top)}"
   while read -r test seed; do
     case "$test" in ''|'#'*) continue ;; esac
-    run_one "top:$test" tb_top "${seed:-1}" -f dv/top/tb.f "+TEST=$test" "+OUTDIR=$build"
+    run_one "top:$test" tb_top "${seed:-1}" -f formal/gtw_props.f -f dv/top/tb.f "+TEST=$test" "+OUTDIR=$build"
   done <"$root/dv/top/tests.txt"
 fi
 
