@@ -60,7 +60,11 @@ def run_mutant(row):
     lines = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line-gone", ""
+        # Follow a line that edits above it have moved, as long as its text is unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line-gone", ""
+        index = matches[0]
     text = lines[index]
     lines[index] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
     mutated = work / "rtl" / source.name
