@@ -116,10 +116,8 @@ Figures from the runs of the named make targets on the current design.
 `make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`): both ports
 and all four lanes, two banks of 32 buckets of two ways, four sources, queue
 depth 4 and a ring of 4 x 32 entries, so that the tables and the ring are
-still built from macros. It synthesizes to 70,542 cells and 60 macros. Every
-net routes with no DRC violation, setup slack is +0.214 ns at the slow corner
-and +1.409 ns at the fast one, hold slack is +0.054 ns and +0.019 ns, the
-equivalence proofs pass, and the gate-level test passes.
+still built from macros. It synthesizes to 70,542 cells and 60 macros, and
+its equivalence proofs and gate-level test pass.
 
 The SRAM target is judged on the bits of the RAM wrappers, as in the area
 budget. The platform's 1R1W macros are 64 bits wide, so a 145-bit table entry
