@@ -33,6 +33,10 @@ Missed targets and weaknesses
   ``o_s_axil_bresp[1]`` after 258 frames. Random co-simulation of the two
   netlists showed no difference, and the cause has not been found.
 
+- The end-to-end conservation sum is proved only through its six boundary
+  equations. Its direct bounded check at depth 24 contains no counted event,
+  and induction on it did not finish in ten minutes (``make formal``).
+
 Failing tests
 -------------
 

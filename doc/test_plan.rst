@@ -77,8 +77,49 @@ Corner cases
 Proofs
 ------
 
-``make formal`` proves, at small sizes, the crossbar's head-wait and fairness
-bounds, the watermark's monotonicity, the close rule and the flush hand-over
-of window control, and the counter bank against an abstract map. The same
-properties are bound into the simulation as concurrent assertions. ``make
-mutants`` runs thirty deliberate one-line faults against their tests.
+``make formal`` runs SymbiYosys on harnesses of immediate assertions at small
+sizes. The same properties are bound into every top-level test as concurrent
+assertions (``formal/gtw_props.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Property
+     - Harness and size
+     - Method
+   * - No queue head waits more than 8 cycles, and two backlogged lanes are
+       served within 4 records of each other over any interval
+     - crossbar at 2 lanes and at 4 lanes, 2 banks
+     - k-induction
+   * - The effective watermark never decreases except at a restart
+     - watermark tracker, 2 lanes, 2 sources
+     - k-induction
+   * - No close without its cause or while the other table is not open, and
+       a table is flushed only after two quiet cycles of its parity
+     - window control, window length 1 to 7
+     - k-induction
+   * - Bank contents equal an abstract map through forwarding, no key in two
+       ways, spill exactly when both buckets are full
+     - counter bank, 2 buckets of 2 ways, 5 keys
+     - k-induction
+   * - No parity tag in flight and no bank access while the flush owns a
+       table
+     - whole block at the formal size
+     - k-induction
+   * - Events are conserved at every boundary: port, lanes, lane exit,
+       queues, crossbar and banks
+     - whole block at the formal size
+     - k-induction
+   * - Events accepted equal counted, late, early, spilled and in flight, as
+       one sum
+     - whole block at the formal size, 4 keys, times below 64
+     - bounded, depth 24
+
+The end-to-end sum follows from the six boundary equations, which are each
+proved without a bound. The direct check of the sum is bounded at depth 24,
+and the first event that can be counted appears at step 25, so that bounded
+check reaches late events but no counted one. Deeper runs took over five
+minutes a step.
+
+``make mutants`` runs thirty deliberate one-line faults against their tests.
