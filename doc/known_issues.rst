@@ -13,10 +13,12 @@ Missed targets and weaknesses
   145-bit table entries and 141-bit ring entries occupy 6,488,064 macro bits
   (``make synth``). A macro closer to the entry width, or packing two ways
   per word with the write mask, would recover most of it.
-- The skip-ahead search and the boundary adds of window control carry one
-  48-bit subtract or add and a select per cycle. Synthesis meets 3.0 ns on its
-  layout estimate, but the netlist as written, before buffering, misses by
-  up to 300 ps on these paths (``make synth``).
+- Timing at full size rests on the synthesis estimate (``make synth``). The
+  netlist as written, before buffering, misses by up to 300 ps on the 48-bit
+  skip-ahead and boundary adds of window control. Window control is full
+  width in the reduced-size layout, where it met timing (``make pnr``), but
+  the 16-way key compare behind the RAM macros of a full-size bank has not
+  been through layout.
 - Impression and click counters cannot reach saturation in a top-level test
   (2^32 events). Their saturation is tested in ``unit:counter_bank`` by
   preloading the RAM model.
