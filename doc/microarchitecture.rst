@@ -243,7 +243,12 @@ scanner sends the window-end record with the result count and the sum of
 ``i_spill_events`` of the parity, and pulses ``o_done`` once the record has
 been accepted. A table whose live counts are all zero is not read. A command
 with ``i_scan`` low sends only the window-end record. ``o_active`` is high
-from the command until ``o_done``.
+from the cycle after the command until the cycle after ``o_done``.
+
+The scanner buffers whole buckets in three slots (``FLUSH_FIFO_DEPTH /
+WAYS``, at most three), and every read reserves one slot. Three is the
+smallest number that keeps one read per cycle when every bucket holds exactly
+one entry. The output record is formed from the slot registers.
 
 Side ring (``gtw_side_ring``)
 -----------------------------
@@ -256,7 +261,9 @@ per cycle, at consecutive positions, position ``k`` going to column
 ``i_parity_window`` as it is staged. The ring reads one entry per cycle and
 formats it as a correction record. ``o_half_full`` is high while more than
 half the ring is in use, and ``o_busy`` while any staging buffer holds an
-entry.
+entry. A drop is judged on the registered staging fill, the ring only writes
+into free room (a read in the same cycle does not count as freeing space),
+and a three-entry output buffer hides the RAM latency.
 
 Output merger (``gtw_out_merger``)
 ----------------------------------
@@ -265,7 +272,9 @@ The merger drives the output stream from one register that holds its contents
 while TREADY is low. While the ring is more than half full, corrections go
 first. Otherwise, while the flush has records, it gets seven beats of every
 eight and corrections the eighth. Outside a flush, corrections go first. A
-source with nothing to send never holds the other back.
+source with nothing to send never holds the other back. An output register
+and one skid entry keep the input ready signals free of any path from
+TREADY.
 
 Registers (``gtw_regs``)
 ------------------------
@@ -274,4 +283,7 @@ The register block is the AXI4-Lite slave described in the interface
 specification. It holds the configuration and enable state, checks an enable
 for refusal reasons, keeps the 48-bit counters from the per-cycle increments
 in ``i_cnt_incr`` (registered once before the add), and records the peak
-occupancy of every queue.
+occupancy of every queue. The enable checks are computed in registers two
+cycles behind the configuration, one wide add per stage. A CTRL write cannot
+execute sooner than three cycles after a configuration write, because the
+write response must be taken first, so the checks are always current.
