@@ -39,6 +39,11 @@ Missed targets and weaknesses
   equations. Its direct bounded check at depth 24 contains no counted event,
   and induction on it did not finish in ten minutes (``make formal``).
 
+- The conservation proof of the side ring (``formal/gtw_side_ring.sby``,
+  task ``prove``) does not finish: its induction step was stopped undecided
+  at 270 s, so ``make formal`` fails on it. Its cover task passes, and the
+  same property runs as a concurrent assertion in every top-level test.
+
 Failing tests
 -------------
 

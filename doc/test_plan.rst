@@ -111,6 +111,10 @@ assertions (``formal/gtw_props.f``).
        queues, crossbar and banks
      - whole block at the formal size
      - k-induction
+   * - Events offered to the side ring equal events corrected, dropped and
+       held
+     - side ring, 2 lanes, 2 banks, ring of 2 x 2
+     - k-induction, undecided (see the known issues)
    * - Events accepted equal counted, late, early, spilled and in flight, as
        one sum
      - whole block at the formal size, 4 keys, times below 64

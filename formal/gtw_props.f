@@ -4,3 +4,4 @@ formal/gtw_window_ctrl_props.sv
 formal/gtw_counter_bank_props.sv
 formal/gtw_ownership_props.sv
 formal/gtw_conservation_props.sv
+formal/gtw_side_ring_props.sv

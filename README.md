@@ -109,7 +109,7 @@ Figures from the runs of the named make targets on the current design.
 | Close latency after the completing watermark | at most 224 cycles | 106 | `make test` (`top:watermark_skew`) |
 | Line and branch coverage of the RTL | at least 90% | 99.8% and 99.5% | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
-| Formal proofs and covers | all pass | 15 of 15, in 8 minutes on 8 cores | `make formal` |
+| Formal proofs and covers | all pass | 15 pass in 8 minutes on 8 cores; the side ring's conservation proof, added after that run, is undecided when stopped at 270 s | `make formal` |
 | Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.214 ns, +1.409 ns | `make pnr` |
 | Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.054 ns, +0.019 ns | `make pnr` |
 | Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0, 0 | `make pnr` |
