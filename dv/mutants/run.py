@@ -39,16 +39,25 @@ def read_waivers():
     return waived
 
 
-def test_command(test, file_list, seed):
-    """Build the simulator command of a unit or top-level test."""
+def top_seed(name):
+    """Return the seed that the test list gives a top-level test."""
+    for line in (ROOT / "dv" / "top" / "tests.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == name:
+            return fields[1] if len(fields) > 1 else "1"
+    raise ValueError(f"top-level test {name} is not in the test list")
+
+
+def test_command(test, file_list):
+    """Build the simulator command of a unit or top-level test, as make test runs it."""
     sim = shlex.split(os.environ["SIM"])
     seed_option = os.environ.get("SIM_SEED", "--seed")
     kind, name = test.split(":")
     if kind == "unit":
         return sim + ["-f", str(file_list), f"dv/unit/{name}/tb_{name}.sv", "--top", f"tb_{name}",
-                      seed_option, seed]
-    return sim + ["-f", str(file_list), "-f", "dv/top/tb.f", "--top", "tb_top", seed_option, seed,
-                  f"+TEST={name}", f"+OUTDIR={BUILD}"]
+                      seed_option, "1"]
+    return sim + ["-f", str(file_list), "-f", "formal/gtw_props.f", "-f", "dv/top/tb.f", "--top",
+                  "tb_top", seed_option, top_seed(name), f"+TEST={name}", f"+OUTDIR={BUILD}"]
 
 
 def run_mutant(row):
@@ -77,7 +86,7 @@ def run_mutant(row):
 
     log = work / "run.log"
     elab = shlex.split(os.environ["SIM_ELAB"])
-    command = test_command(row["test"], file_list, "1")
+    command = test_command(row["test"], file_list)
     build = subprocess.run(elab + command[len(shlex.split(os.environ["SIM"])):], cwd=ROOT,
                            capture_output=True, text=True)
     if build.returncode != 0:
