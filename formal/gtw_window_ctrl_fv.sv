@@ -29,6 +29,7 @@ module gtw_window_ctrl_fv
   localparam logic [2:0] LOAD_FAR_END = 3'd3;
   localparam logic [2:0] LOAD_FAR_NEXT = 3'd4;
   localparam logic [2:0] SKIP_IDLE = 3'd0;
+  localparam logic [2:0] SKIP_DIVIDE = 3'd2;
   localparam logic [2:0] SKIP_CHECK = 3'd4;
 
   logic                       first_r = 1'b1;
@@ -63,6 +64,10 @@ module gtw_window_ctrl_fv
   logic                       drain_cause_r;
   logic                       drain_seen_r;
   logic       [WINDOW_W-1:0]  drain_first_r;
+  logic       [TIME_W-1:0]    prev_far_end_r;
+  logic       [TIME_W-1:0]    prev_far_next_r;
+  logic       [TIME_W-1:0]    prev_window_len_r;
+  logic       [TIME_W-1:0]    prev_lateness_r;
 
   gtw_window_ctrl #(
     .NUM_LANES(NUM_LANES)
@@ -181,6 +186,10 @@ module gtw_window_ctrl_fv
     force_cause_rr <= force_cause_r;
     force_index_r <= bounds_r.cur_index;
     drain_cause_r <= drain_cause;
+    prev_far_end_r <= u_dut.far_end_r;
+    prev_far_next_r <= u_dut.far_next_r;
+    prev_window_len_r <= u_dut.window_len_r;
+    prev_lateness_r <= u_dut.lateness_r;
   end
 
   // Check every close against its cause and the table states
@@ -249,6 +258,20 @@ module gtw_window_ctrl_fv
       end
       if (settled) begin
         assert (u_dut.far_next_r == u_dut.far_end_r + i_cfg.window_len);
+      end
+      assert (u_dut.after_far_next_r == prev_far_next_r + prev_window_len_r);
+      assert (u_dut.far_threshold_r == prev_far_end_r + prev_lateness_r);
+      if (u_dut.close) begin
+        assert (u_dut.after_far_next_r == u_dut.far_next_r + i_cfg.window_len);
+        assert (u_dut.far_threshold_r == u_dut.far_end_r + i_cfg.lateness);
+      end
+      if (u_dut.skip_state_r >= SKIP_DIVIDE) begin
+        assert (u_dut.skip_base_less_r == u_dut.skip_base_r - i_cfg.window_len);
+        assert ($signed(u_dut.rem_r) < $signed({1'b0, i_cfg.window_len}));
+        assert ($signed(u_dut.rem_r) >= -$signed({1'b0, i_cfg.window_len}));
+      end
+      if (u_dut.skip_state_r == SKIP_CHECK) begin
+        assert (u_dut.skip_base_r - u_dut.new_start_r < i_cfg.window_len);
       end
       assert ((table_state[0] == TABLE_CLEARING) == (table_state[1] == TABLE_CLEARING));
       if (table_state[0] == TABLE_CLEARING) begin

@@ -104,6 +104,16 @@ module gtw_window_ctrl
   logic         [   TIME_W-1:0] threshold_next_r;
   logic         [   TIME_W-1:0] threshold_next_nxt;
 
+  // Boundary sums, and those that a close takes, formed a cycle ahead
+  logic         [   TIME_W-1:0] next_start_sum;
+  logic         [   TIME_W-1:0] next_end_sum;
+  logic         [   TIME_W-1:0] far_end_sum;
+  logic         [   TIME_W-1:0] far_next_sum;
+  logic         [   TIME_W-1:0] threshold_sum;
+  logic         [   TIME_W-1:0] threshold_next_sum;
+  logic         [   TIME_W-1:0] after_far_next_r;
+  logic         [   TIME_W-1:0] far_threshold_r;
+
   // Busy one cycle back, so that a record between two busy flags is still seen
   logic         [          1:0] busy_prev_r;
 
@@ -175,10 +185,12 @@ module gtw_window_ctrl
   logic                         skip_hold_nxt;
   logic         [   TIME_W-1:0] skip_base_r;
   logic         [   TIME_W-1:0] skip_base_nxt;
+  logic         [   TIME_W-1:0] skip_base_less_r;
+  logic         [   TIME_W-1:0] skip_base_less_nxt;
   logic         [   TIME_W-1:0] dividend_r;
   logic         [   TIME_W-1:0] dividend_nxt;
-  logic         [   TIME_W-1:0] rem_r;
-  logic         [   TIME_W-1:0] rem_nxt;
+  logic         [     TIME_W:0] rem_r;
+  logic         [     TIME_W:0] rem_nxt;
   logic         [   TIME_W-1:0] quotient_r;
   logic         [   TIME_W-1:0] quotient_nxt;
   logic         [   STEP_W-1:0] step_r;
@@ -187,9 +199,16 @@ module gtw_window_ctrl
   logic         [ WINDOW_W-1:0] new_index_nxt;
   logic         [   TIME_W-1:0] new_start_r;
   logic         [   TIME_W-1:0] new_start_nxt;
-  logic         [     TIME_W:0] partial;
+  logic         [   TIME_W-1:0] base_less_start;
+  logic         [   TIME_W-1:0] base_less_len;
+  logic                         rem_negative;
+  logic         [   TIME_W+1:0] partial;
+  logic         [   TIME_W+1:0] divisor_term;
   logic         [   TIME_W+1:0] trial;
   logic                         fits;
+  logic         [   TIME_W-1:0] skip_anchor;
+  logic         [   TIME_W-1:0] skip_start_sum;
+  logic         [ WINDOW_W-1:0] skip_index_sum;
   logic         [COVERED_W-1:0] skip_covered;
 
   // Other outputs
@@ -250,6 +269,16 @@ module gtw_window_ctrl
     compare_valid_nxt = bounds_valid_r && (load_state_r == LOAD_IDLE) && !close && !skip_commit && !load_start;
   end
 
+  // Form each boundary sum from registers
+  always_comb begin
+    next_start_sum = cur_start_r + window_len_r;
+    next_end_sum = next_start_r + window_len_r;
+    threshold_sum = next_start_r + lateness_r;
+    far_end_sum = next_end_r + window_len_r;
+    threshold_next_sum = next_end_r + lateness_r;
+    far_next_sum = far_end_r + window_len_r;
+  end
+
   // Load, shift or commit the boundaries
   always_comb begin
     bounds_valid_nxt = bounds_valid_r;
@@ -286,30 +315,30 @@ module gtw_window_ctrl
       next_start_nxt = next_end_r;
       next_end_nxt = far_end_r;
       far_end_nxt = far_next_r;
-      far_next_nxt = far_next_r + window_len_r;
+      far_next_nxt = after_far_next_r;
       threshold_nxt = threshold_next_r;
-      threshold_next_nxt = far_end_r + lateness_r;
+      threshold_next_nxt = far_threshold_r;
     end else begin
       // Build the boundaries one add per cycle after a load or skip
       unique case (load_state_r)
         LOAD_IDLE: begin
         end
         LOAD_NEXT_START: begin
-          next_start_nxt = cur_start_r + window_len_r;
+          next_start_nxt = next_start_sum;
           load_state_nxt = LOAD_NEXT_END;
         end
         LOAD_NEXT_END: begin
-          next_end_nxt   = next_start_r + window_len_r;
-          threshold_nxt  = next_start_r + lateness_r;
+          next_end_nxt   = next_end_sum;
+          threshold_nxt  = threshold_sum;
           load_state_nxt = LOAD_FAR_END;
         end
         LOAD_FAR_END: begin
-          far_end_nxt = next_end_r + window_len_r;
-          threshold_next_nxt = next_end_r + lateness_r;
+          far_end_nxt = far_end_sum;
+          threshold_next_nxt = threshold_next_sum;
           load_state_nxt = LOAD_FAR_NEXT;
         end
         LOAD_FAR_NEXT: begin
-          far_next_nxt = far_end_r + window_len_r;
+          far_next_nxt = far_next_sum;
           bounds_valid_nxt = 1'b1;
           load_state_nxt = LOAD_IDLE;
         end
@@ -397,16 +426,32 @@ module gtw_window_ctrl
     end
   end
 
+  // Form the sums of the search, one add each
+  always_comb begin
+    base_less_start = skip_base_r - cur_start_r;
+    base_less_len = skip_base_r - window_len_r;
+
+    // Divide without restoring. The sign of the remainder chooses whether the step adds or subtracts
+    // the length, so a step is one add with no select behind it.
+    rem_negative = rem_r[TIME_W];
+    partial = {rem_r, dividend_r[TIME_W-1]};
+    divisor_term = {2'b00, window_len_r} ^ {(TIME_W + 2) {!rem_negative}};
+    trial = partial + divisor_term + (TIME_W + 2)'(!rem_negative);
+    fits = !trial[TIME_W+1];
+
+    // A negative final remainder is one length short, so the start is taken from the base less one length
+    skip_anchor = rem_negative ? skip_base_less_r : skip_base_r;
+    skip_start_sum = skip_anchor - rem_r[TIME_W-1:0];
+    skip_index_sum = cur_index_r + quotient_r[WINDOW_W-1:0];
+    skip_covered = (quotient_r[TIME_W-1:COVERED_W] != '0) ? '1 : quotient_r[COVERED_W-1:0];
+  end
+
   // Search for the window that holds the watermark less the lateness
   always_comb begin
-    partial = {rem_r, dividend_r[TIME_W-1]};
-    trial = {1'b0, partial} - {2'b00, window_len_r};
-    fits = !trial[TIME_W+1];
-    skip_covered = (quotient_r[TIME_W-1:COVERED_W] != '0) ? '1 : quotient_r[COVERED_W-1:0];
-
     skip_state_nxt = skip_state_r;
     skip_hold_nxt = skip_hold_r;
     skip_base_nxt = skip_base_r;
+    skip_base_less_nxt = skip_base_less_r;
     dividend_nxt = dividend_r;
     rem_nxt = rem_r;
     quotient_nxt = quotient_r;
@@ -426,14 +471,15 @@ module gtw_window_ctrl
         end
       end
       SKIP_DIFF: begin
-        dividend_nxt = skip_base_r - cur_start_r;
+        dividend_nxt = base_less_start;
+        skip_base_less_nxt = base_less_len;
         rem_nxt = '0;
         quotient_nxt = '0;
         step_nxt = LAST_STEP;
         skip_state_nxt = SKIP_DIVIDE;
       end
       SKIP_DIVIDE: begin
-        rem_nxt = fits ? trial[TIME_W-1:0] : partial[TIME_W-1:0];
+        rem_nxt = trial[TIME_W:0];
         quotient_nxt = {quotient_r[TIME_W-2:0], fits};
         dividend_nxt = {dividend_r[TIME_W-2:0], 1'b0};
         step_nxt = step_r - 1'b1;
@@ -442,8 +488,8 @@ module gtw_window_ctrl
         end
       end
       SKIP_FREEZE: begin
-        new_start_nxt  = skip_base_r - rem_r;
-        new_index_nxt  = cur_index_r + quotient_r[WINDOW_W-1:0];
+        new_start_nxt  = skip_start_sum;
+        new_index_nxt  = skip_index_sum;
         skip_state_nxt = SKIP_CHECK;
       end
       SKIP_CHECK: begin
@@ -545,6 +591,13 @@ module gtw_window_ctrl
     end
   end
 
+  // Add ahead the sums that a close takes. No close comes in the cycle after far_end or far_next
+  // changes, so they are current whenever one does.
+  always_ff @(posedge i_clk) begin
+    after_far_next_r <= far_next_r + window_len_r;
+    far_threshold_r  <= far_end_r + lateness_r;
+  end
+
   // Keep the geometry of the loaded windows, whatever the registers hold later
   always_ff @(posedge i_clk) begin
     if (load_start) begin
@@ -563,6 +616,7 @@ module gtw_window_ctrl
     drain_first_r <= drain_first_nxt;
     drain_last_r <= drain_last_nxt;
     skip_base_r <= skip_base_nxt;
+    skip_base_less_r <= skip_base_less_nxt;
     dividend_r <= dividend_nxt;
     rem_r <= rem_nxt;
     quotient_r <= quotient_nxt;
@@ -655,6 +709,19 @@ module gtw_window_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing |-> !close && !skip_start);
   a_release_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_release));
+  a_close_sums_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close |-> (after_far_next_r == far_next_r + window_len_r) && (far_threshold_r == far_end_r + lateness_r));
+  a_close_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !close);
+  a_remainder_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skip_state_r inside {SKIP_DIVIDE, SKIP_FREEZE}) && (window_len_r != '0) |->
+      ($signed(rem_r) < $signed({1'b0, window_len_r})) && ($signed(rem_r) >= -$signed({1'b0, window_len_r})));
+  a_skip_start_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skip_state_r == SKIP_CHECK) && (window_len_r != '0) |->
+      (skip_base_r - new_start_r < window_len_r) && (new_start_r - cur_start_r == quotient_r * window_len_r));
 `endif
 
 endmodule
