@@ -38,7 +38,7 @@ SYNTH_ENV = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
   SYNTH_THREADS='$(SYNTH_THREADS)'
 
 SYNTH_OUTPUTS = $(addprefix $(SYNTH_DIR)/, synth.log elab.log elab_behavioural.sv $(SYNTH_TOP).v \
-  results.txt paths.txt cells.txt memories.txt estimate.txt)
+  results.txt paths.txt endpoints.txt cells.txt memories.txt estimate.txt)
 
 # Synthesize, size the RAM wrappers from the behavioural elaboration, report
 define SYNTH_RUN

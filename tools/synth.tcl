@@ -51,6 +51,11 @@ set_thread_count [setting SYNTH_THREADS]
 puts "synth: constraints from $sdc_file"
 read_sdc $sdc_file
 
+# Build for 0.89 of the period. The full-size block is not laid out, so its estimate keeps 330 ps
+# free for the wires that the estimate does not see. The clock itself stays as the SDC gives it,
+# and the report adds the unused share back to judge slack against the whole period.
+set_layout_estimate -figures {aim 0.89}
+
 puts "synth: building netlist"
 synthesize -effort [setting SYNTH_EFFORT]
 
@@ -58,6 +63,7 @@ synthesize -effort [setting SYNTH_EFFORT]
 puts "synth: writing reports to $out_dir"
 report_results > $out_dir/results.txt
 report_checks -path_count 20 -digits 1 > $out_dir/paths.txt
+report_checks -path_count 100000 -format end -digits 1 > $out_dir/endpoints.txt
 report_cell_usage -flat > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt

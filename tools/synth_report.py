@@ -10,6 +10,9 @@ from pathlib import Path
 FLOP_TARGET = 45000
 SRAM_TARGET_BITS = 5_100_000
 CLOCK_PERIOD_PS = 3000
+SETUP_SLACK_TARGET_PS = 300
+NETLIST_SLACK_FLOOR_PS = -100
+WORST_UNITS = 5
 DERIVED_QUEUE_DEPTH = 8
 SEQUENTIAL_CELL = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHL|DLL)")
 IDENTIFIER = r"(\\\S+|[A-Za-z_][\w$]*)"
@@ -60,9 +63,13 @@ def parse_cells(out_dir, macro):
     return flops, macros, macro_area, total_area
 
 
-# Paths of report_estimate, which time the layout estimate of FLOW-040
-def parse_estimate(out_dir):
+# Paths of report_estimate, which time the layout estimate of FLOW-040, and the share of the
+# period that the aim keeps free
+def parse_estimate(out_dir, top):
     text = read(out_dir / "estimate.txt")
+    head = find(rf"^Module {re.escape(top)}: period (-?[\d.]+), of which the aim leaves (-?[\d.]+) unused\s*$",
+                text, f"period and aim of {top} in estimate.txt")
+    period, aim_unused = float(head.group(1)), float(head.group(2))
     paths = []
     for block in re.split(r"\n\s*\n", text):
         head = re.match(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)\s*$", block.strip(), re.MULTILINE)
@@ -71,7 +78,7 @@ def parse_estimate(out_dir):
                           "text": block.strip("\n")})
     if not paths:
         raise ReportError("no paths in estimate.txt")
-    return sorted(paths, key=lambda path: path["slack"])
+    return period, aim_unused, sorted(paths, key=lambda path: path["slack"])
 
 
 # Paths of report_checks on the netlist as written, worst first
@@ -87,8 +94,18 @@ def parse_checks(out_dir):
     return paths
 
 
-# Memory size of each RAM wrapper instance in the behavioural elaboration
-def parse_wrappers(out_dir, top, ram_module):
+# Every endpoint of report_checks on the netlist as written, worst first
+def parse_endpoints(out_dir):
+    text = read(out_dir / "endpoints.txt")
+    rows = re.findall(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)\s*$", text, re.MULTILINE)
+    if not rows:
+        raise ReportError("no endpoints in endpoints.txt")
+    paths = [{"end": end, "slack": float(slack), "start": start} for end, slack, start in rows]
+    return sorted(paths, key=lambda path: path["slack"])
+
+
+# Modules of the behavioural elaboration, with their memory size and instances
+def parse_elaboration(out_dir, top, ram_module):
     text = read(out_dir / "elab_behavioural.sv")
     modules = {}
     current = None
@@ -111,7 +128,11 @@ def parse_wrappers(out_dir, top, ram_module):
             modules[current]["instances"].append((plain_name(instance.group(1)), plain_name(instance.group(2))))
     if top not in modules:
         raise ReportError(f"top {top} not found in elab_behavioural.sv")
+    return modules
 
+
+# Memory size of each RAM wrapper instance
+def find_wrappers(modules, top, ram_module):
     wrappers = {}
 
     def walk(module, path):
@@ -128,6 +149,25 @@ def parse_wrappers(out_dir, top, ram_module):
 
     walk(top, "")
     return wrappers
+
+
+# Unit of a pin: the instance under the top that holds it, the top itself, or a port
+def unit_of(pin, units, top):
+    cell = pin.rsplit("/", 1)[0] if "/" in pin else None
+    if cell is None:
+        return "port"
+    owners = [unit for unit in units if cell.startswith(unit + ".")]
+    return max(owners, key=len) if owners else top
+
+
+# Worst endpoint of each unit, worst units first
+def worst_by_unit(paths, units, top, key):
+    worst = {}
+    for path in paths:
+        unit = unit_of(path[key], units, top)
+        if unit not in worst or path["slack"] < worst[unit]["slack"]:
+            worst[unit] = path
+    return sorted(worst.items(), key=lambda item: item[1]["slack"])
 
 
 # Macro instances of the netlist, grouped by the wrapper that holds them
@@ -152,7 +192,7 @@ def parse_occupancy(test_log):
     text = test_log.read_text()
     lines = [line for line in text.splitlines() if line.startswith("MEASURED ") and key.search(line)]
     if not lines:
-        return None, f"not measured: no MEASURED queue peak line in {test_log}"
+        return None, False, f"not measured: no MEASURED queue peak line in {test_log}"
     value = key.search(lines[-1]).group(1)
     if not value.isdigit():
         raise ReportError(f"cannot read the occupancy in '{lines[-1]}'")
@@ -184,13 +224,16 @@ def main():
     estimate = find(r"\[FLOW-040\]\s*(.*)$", log, "FLOW-040 note in synth.log").group(1)
     results = parse_results(args.dir)
     flops, macros, macro_area, total_area = parse_cells(args.dir, args.macro)
-    estimate_paths = parse_estimate(args.dir)
+    period, aim_unused, estimate_paths = parse_estimate(args.dir, args.top)
     netlist_paths = parse_checks(args.dir)
-    wrappers = parse_wrappers(args.dir, args.top, args.ram_module)
+    endpoints = parse_endpoints(args.dir)
+    modules = parse_elaboration(args.dir, args.top, args.ram_module)
+    wrappers = find_wrappers(modules, args.top, args.ram_module)
+    units = [name for child, name in modules[args.top]["instances"] if child in modules]
     macro_instances, per_wrapper = parse_macros(args.dir, args.top, args.macro, wrappers)
     occupancy, test_passed, occupancy_source = parse_occupancy(args.test_log)
 
-    # Cross-check counts of the two reports
+    # Cross-check counts and slacks of the reports
     if flops != int(results["registers"]):
         raise ReportError(f"{flops} sequential cells but {results['registers']} registers in results.txt")
     if macros != macro_instances:
@@ -200,13 +243,19 @@ def main():
         expected = math.ceil(depth / macro_depth) * math.ceil(width / macro_width)
         if count != expected:
             raise ReportError(f"{path} ({depth} x {width}) has {count} macros, tiling needs {expected}")
+    if endpoints[0]["slack"] != netlist_paths[0]["slack"]:
+        raise ReportError(f"worst endpoint {endpoints[0]['slack']} ps in endpoints.txt but "
+                          f"{netlist_paths[0]['slack']} ps in paths.txt")
+    if abs(period - CLOCK_PERIOD_PS) > 0.001:
+        raise ReportError(f"the estimate times a period of {period} ps, not {CLOCK_PERIOD_PS} ps")
 
     logical_bits = sum(depth * width for path, (depth, width) in wrappers.items() if path in per_wrapper)
     flop_wrappers = {path: dims for path, dims in wrappers.items() if path not in per_wrapper}
     flop_ram_bits = sum(depth * width for depth, width in flop_wrappers.values())
     sram_macro_bits = macros * macro_bits
     worst = estimate_paths[0]
-    netlist_slack = float(results["worst slack"])
+    worst_full = worst["slack"] + aim_unused
+    netlist_worst = endpoints[0]
 
     # Print figures
     print()
@@ -218,10 +267,12 @@ def main():
     print(f"  flops                 {flops:>12,}")
     print(f"  RAM wrappers          {len(wrappers):>12,}  ({len(per_wrapper)} in macros, {len(flop_wrappers)} in flops)")
     print(f"  wrapper bits in flops {flop_ram_bits:>12,}")
-    print(f"  SRAM logical bits     {logical_bits:>12,}  (DEPTH x WIDTH of wrappers in macros)")
     print(f"  SRAM macro bits       {sram_macro_bits:>12,}  ({macros} x {args.macro}, {macro_bits:,} bits each)")
-    print(f"  worst setup slack ps  {worst['slack']:>12,.1f}  (layout estimate)")
-    print(f"  netlist slack ps      {netlist_slack:>12,.1f}  (ideal clock, nets left to layout unbuffered)")
+    print(f"  SRAM wrapper bits     {logical_bits:>12,}  (DEPTH x WIDTH of wrappers in macros, for information)")
+    print(f"  setup slack ps        {worst_full:>12,.1f}  (layout estimate, whole period of {period:.0f} ps)")
+    print(f"    as reported         {worst['slack']:>12,.1f}  (against the aim)")
+    print(f"    margin of the aim   {aim_unused:>12,.1f}  (kept free for wires)")
+    print(f"  netlist slack ps      {netlist_worst['slack']:>12,.1f}  (ideal clock, nets left to layout unbuffered)")
     print(f"  netlist negative sum  {float(results['total negative slack']):>12,.1f}")
     print(f"  layout estimate       {estimate}")
     if occupancy is None:
@@ -232,27 +283,37 @@ def main():
               f"(test {outcome}, {occupancy_source})")
 
     print()
-    print(f"Worst path by the layout estimate, slack {worst['slack']:.1f} ps")
+    print(f"Worst path by the layout estimate, slack {worst_full:.1f} ps of the whole period "
+          f"({worst['slack']:.1f} ps reported against the aim)")
     print(worst["text"])
-    failing = [path for path in estimate_paths if path["slack"] < 0]
-    if failing:
-        print()
-        print("Failing paths of the estimate:")
-        for path in failing:
-            print(f"  {path['slack']:>9.1f}  {path['start']} -> {path['end']}")
-    failing = [path for path in netlist_paths if path["slack"] < 0]
-    if failing:
-        print()
-        print(f"Netlist endpoints below zero among the {len(netlist_paths)} worst (nets not yet buffered):")
-        for path in failing[:10]:
-            print(f"  {path['slack']:>9.1f}  {path['start']} -> {path['end']}")
 
-    # Judge targets. SRAM is judged on the wrappers' bits, as the area budget counts it; the macro
-    # bits are printed beside it because they depend on the width of the macros at hand.
+    print()
+    print("Paths of the layout estimate by unit, slack of the whole period in ps:")
+    for path in estimate_paths:
+        print(f"  {path['slack'] + aim_unused:>9.1f}  {unit_of(path['end'], units, args.top):<24} "
+              f"{path['start']} -> {path['end']}")
+
+    print()
+    print(f"Worst endpoints of the netlist before buffering, the {WORST_UNITS} worst units, slack in ps:")
+    for unit, path in worst_by_unit(endpoints, units, args.top, "end")[:WORST_UNITS]:
+        print(f"  {path['slack']:>9.1f}  {unit:<24} {path['start']} -> {path['end']}")
+
+    failing = [path for path in endpoints if path["slack"] < NETLIST_SLACK_FLOOR_PS]
+    if failing:
+        print()
+        print(f"Netlist endpoints below {NETLIST_SLACK_FLOOR_PS} ps ({len(failing)}, the first 10):")
+        for path in failing[:10]:
+            print(f"  {path['slack']:>9.1f}  {unit_of(path['end'], units, args.top):<24} "
+                  f"{path['start']} -> {path['end']}")
+
+    # Judge targets. SRAM is judged on the bits of the macros that the block instantiates.
     checks = [
         (f"flops at most {FLOP_TARGET:,}", flops <= FLOP_TARGET),
-        (f"SRAM logical bits at most {SRAM_TARGET_BITS:,}", logical_bits <= SRAM_TARGET_BITS),
-        (f"setup slack at least 0 at {CLOCK_PERIOD_PS} ps by the layout estimate", worst["slack"] >= 0),
+        (f"SRAM macro bits at most {SRAM_TARGET_BITS:,}", sram_macro_bits <= SRAM_TARGET_BITS),
+        (f"setup slack at least {SETUP_SLACK_TARGET_PS} ps of the whole {CLOCK_PERIOD_PS} ps period "
+         f"by the layout estimate", worst_full >= SETUP_SLACK_TARGET_PS),
+        (f"netlist worst endpoint before buffering at least {NETLIST_SLACK_FLOOR_PS} ps",
+         netlist_worst["slack"] >= NETLIST_SLACK_FLOOR_PS),
         (f"peak queue occupancy measured by a passing test, at most {DERIVED_QUEUE_DEPTH}",
          occupancy is not None and test_passed and occupancy <= DERIVED_QUEUE_DEPTH),
     ]
