@@ -187,3 +187,56 @@ Second review
      - moderate
      - Enable from idle clears the effective watermark and restarts the scan.
      - ``top:restart_origin``, ``unit:wm_tracker`` (restart)
+
+Table storage review
+--------------------
+
+The change to the counter bank's table storage (one RAM word per bucket
+written one way at a time, no stored valid bit, and a count stage that adds
+a registered base and increment) was reviewed before its RTL from the
+requirements and the changed Counter bank and Flush scanner sections of the
+microarchitecture. The reviewer modelled the pipeline cycle by cycle and
+compared it with a sequential d-left model over every update spacing from 1
+to 6 and random runs with saturation and spills, with no mismatch, and
+recomputed the SRAM budget (600 macros, 4,915,200 bits, within 5.1 Mbit
+only because the valid bit is gone).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TS1
+     - A window of 1,500 keys flushed with the output always ready: a
+       bucket with entries holds its whole-bucket slot for two cycles more
+       than its entries, so reads stall while the output idles, and the
+       flush takes about 2,260 to 2,400 cycles against the specification's
+       2,112. Buckets holding 2, 0, 0 entries in turn take 2,732 cycles for
+       1,366 keys.
+     - moderate
+     - Returning buckets are compacted into an entry FIFO of 32 entries, and
+       a read is issued only while the FIFO has room for a whole bucket for
+       it and for every read in flight.
+     - ``unit:flush_scanner`` (flush duration), ``top:flush_duration``
+   * - TS2
+     - One key updated at cycles 0, 1 and 4: the update at 4 must see the
+       write of the update at 1, which had merged the one at 0. If the S1
+       merge applied the same-edge write after the S4 write, that update's
+       events would be lost.
+     - minor
+     - The text states the order: the newer write is merged last in S1 and
+       in S2.
+     - ``unit:counter_bank`` (merge order), the bank proof of
+       ``make formal``
+   * - TS3
+     - The requirements name four-way buckets. With the specification's
+       hash, 512 four-way buckets per sub-table spill about 3 keys in 1,000
+       at 12,000 keys per window.
+     - minor
+     - Eight-way buckets are kept, and the reason is given in the
+       microarchitecture and here (see DR3).
+     - ``top:table_pressure``

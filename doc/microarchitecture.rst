@@ -127,16 +127,32 @@ Counter bank (``gtw_counter_bank``)
 -----------------------------------
 
 For each parity the bank has two sub-tables of ``BUCKETS`` buckets of
-``WAYS`` ways. Each way of each sub-table of each parity is one
-``gtw_ram_1r1w`` of ``BUCKETS`` words of ``table_entry_t``. An update reads
-bucket 0 in sub-table 0 and bucket 1 in sub-table 1 of its parity, compares
-the key with every way, and then either updates the hit way, inserts into a
-free way of the bucket with fewer valid ways (ties to sub-table 0, lowest
-free way first), or spills when both buckets are full. Counters saturate at
-their maximum. Updates to the same bucket can arrive at any spacing, and the
-bank forwards every write that its RAM read cannot see, matching on parity,
-sub-table and bucket. No stage holds key compare, way select and a counter
-add in series.
+``WAYS`` ways, 256 buckets of eight ways at full size. Four-way buckets in
+the same bits (512 per sub-table) spill about 3 keys in 1,000 at 12,288 keys
+per window, far above the spill target, while eight-way buckets spilled none
+in the same runs. Each sub-table of each parity is one ``gtw_ram_1r1w`` of
+``BUCKETS`` words, and a word is a whole bucket: ``WAYS`` entries of
+``table_entry_t`` side by side, way 0 in the low bits. An entry holds the key,
+impressions, clicks and cost, 144 bits, so a full-size bucket is 1,152 bits.
+There is no stored valid bit. An entry is created only by an update that
+carries at least one impression or click, and the counters saturate, so a
+way is in use exactly when its impression or click count is nonzero. A
+cleared word (all zeros) is a bucket with every way free.
+
+An update reads bucket 0 in sub-table 0 and bucket 1 in sub-table 1 of its
+parity, compares the key with every way in use, and then either updates the
+hit way, inserts into a free way of the bucket with fewer ways in use (ties to
+sub-table 0, lowest free way first), or spills when both buckets are full.
+Counters saturate at their maximum. Updates to the same bucket can arrive at
+any spacing, and the bank forwards every write that its RAM read cannot see,
+matching on parity, sub-table and bucket. No stage holds key compare, way
+select and a counter add in series.
+
+The update writes one way through the RAM's per-way write enable, and the
+other ways of the word keep their contents. The flush clear and the reset
+sweep write the whole word to zero. A read in the same cycle as a write to
+the same word returns the word as it was before that write, in every way,
+which the forwarding below covers.
 
 The pipeline has five stages, counted from the crossbar's output register
 (S0), which also issues the RAM reads and sums the lane counts. S1 receives
@@ -144,14 +160,26 @@ the RAM data, merges the writes that the read could not see (the write at the
 read's own clock edge and the write in S4), compares the key with every way
 and picks the hit way's counts. S2 merges the S4 write and the way and key
 chosen by the update one ahead, and chooses between hit, insert and spill. S3
-adds with saturation, taking the old counts from S4 when the update one ahead
-wrote the same way. S4 holds the write. An update therefore reaches its RAM
-write four cycles after S0. Each served lane carries one or two records, so a
-merged update carries at most eight events.
+adds with saturation. Each merge takes the newer write last: in S1 the S4
+write overrides the write at the read's own edge, and in S2 the choice of
+the update in S3 overrides the S4 write. S4 holds the write. An update therefore reaches its
+RAM write four cycles after S0. Each served lane carries one or two records,
+so a merged update carries at most eight events.
+
+The count stage adds a registered base and a registered increment, with no
+choice in front of the adder. S2 forms both. When the update one ahead (in
+S3) writes the same way, its result is not ready yet, so S2 takes that
+update's own base, or the S4 result when that update itself followed the
+one in S4, and adds that update's own increment to its own. When only the
+update in S4 wrote the same way, S2 takes the S4 result as the base. The
+increment therefore covers at most two updates (16 events and a 36-bit
+cost), because it adds only the raw increment of the update one ahead.
+Saturation gives the same result as two saturating adds in turn, because
+every increment is nonnegative.
 
 A spill leaves on ``o_spill_valid`` with the key, parity and merged counts.
 ``o_cnt_counted`` gives the events applied to the table in a cycle and
-``o_cnt_spilled`` the events spilled. ``o_live_count[p]`` counts valid entries
+``o_cnt_spilled`` the events spilled. ``o_live_count[p]`` counts entries in use
 of parity ``p`` and ``o_spill_events[p]`` the events spilled from it, and both
 return to zero on ``i_release[p]``. ``o_parity_busy[p]`` is high while any
 pipeline stage holds an update of parity ``p``, up to and including its RAM
@@ -161,9 +189,9 @@ The flush port works on the parity that window control has handed over
 (``i_flush_owns``). ``i_fl_rd_en`` reads all ways of bucket ``i_fl_bucket`` of
 sub-table ``i_fl_sub`` of parity ``i_fl_parity``, and the data comes back on
 ``o_fl_rd_data`` with ``o_fl_rd_valid`` one cycle later. ``i_fl_clear`` writes
-every way of the same bucket invalid in the same cycle, and the read still
+every way of the same bucket to zero in the same cycle, and the read still
 returns the old contents. ``i_fl_init`` writes every way of bucket
-``i_fl_bucket`` invalid in both sub-tables of both parities. The update path
+``i_fl_bucket`` to zero in both sub-tables of both parities. The update path
 never writes a parity that it does not own, which is asserted.
 
 Watermark tracker (``gtw_wm_tracker``)
@@ -238,7 +266,7 @@ raises ``o_init_done``, which stays high until the next reset.
 A scan command reads one bucket per cycle, rotating across banks and
 sub-tables, with ``o_fl_clear`` in the same cycle. A read is issued only when
 the output FIFO has room for ``WAYS`` entries for it and for every read still
-in flight. Valid entries leave as result records. After the last bucket, the
+in flight. Entries in use leave as result records. After the last bucket, the
 scanner sends the window-end record with the result count and the sum of
 ``i_spill_events`` of the parity, and pulses ``o_done`` once the record has
 been accepted. A table whose live counts are all zero is not read. A command
