@@ -60,6 +60,12 @@ module gtw_counter_bank_fv
   } ghost_t;
 
   typedef ghost_t [1:0][KEYS-1:0] ghost_map_t;
+
+  // What the map expects at one table location
+  typedef struct packed {
+    logic         present;
+    table_entry_t entry;
+  } placed_t;
   typedef logic [KEYS-1:0][1:0][BUCKET_W-1:0] bucket_map_t;
 
   // What the map does with one update
@@ -111,15 +117,15 @@ module gtw_counter_bank_fv
   outcome_t                               penultimate_outcome;
   logic         [                  1:0][LOAD_W-1:0] last_load;
   counts_t                                penultimate_counts;
+  logic                                   chained_expected;
   counts_t                                last_counts_r;
-  counts_t                                stage3_old;
 
   // Flush read expectation
   logic                                   read_pending_r;
   logic                                   read_check_r;
   logic                                   read_parity_r;
-  table_entry_t [              WAYS-1:0] read_expect_r;
-  table_entry_t [              WAYS-1:0] read_expect;
+  placed_t      [              WAYS-1:0] read_expect_r;
+  placed_t      [              WAYS-1:0] read_expect;
 
   // Event balance
   logic         [         BALANCE_W-1:0] events_in_r;
@@ -166,6 +172,21 @@ module gtw_counter_bank_fv
     return sum[SPILL_CNT_W] ? '1 : sum[SPILL_CNT_W-1:0];
   endfunction
 
+  function automatic counts_t add_counts(input counts_t base,
+                                         input logic [UPD_EVENTS_W-1:0] impressions,
+                                         input logic [UPD_EVENTS_W-1:0] clicks,
+                                         input logic [UPD_COST_W-1:0] cost);
+    counts_t counts;
+    counts.impressions = add_count(base.impressions, impressions);
+    counts.clicks = add_count(base.clicks, clicks);
+    counts.cost = add_cost(base.cost, cost);
+    return counts;
+  endfunction
+
+  function automatic logic counts_in_use(input counts_t counts);
+    return (counts.impressions != '0) || (counts.clicks != '0);
+  endfunction
+
   function automatic counts_t entry_counts(input table_entry_t entry);
     counts_t counts;
     counts.impressions = entry.impressions;
@@ -175,31 +196,33 @@ module gtw_counter_bank_fv
   endfunction
 
   // Entry that the map places at one table location, with the followed counts
-  function automatic table_entry_t map_entry(input ghost_map_t map, input bucket_map_t buckets,
-                                             input counts_t counts, input logic parity,
-                                             input logic sub, input logic [WAY_W-1:0] way,
-                                             input logic [BUCKET_W-1:0] bucket);
-    table_entry_t entry;
-    entry = '0;
+  function automatic placed_t map_entry(input ghost_map_t map, input bucket_map_t buckets,
+                                        input counts_t counts, input logic parity,
+                                        input logic sub, input logic [WAY_W-1:0] way,
+                                        input logic [BUCKET_W-1:0] bucket);
+    placed_t placed;
+    placed = '0;
     for (int unsigned k = 0; k < KEYS; k++) begin
       if (map[parity][k].present && (map[parity][k].sub == sub) && (map[parity][k].way == way) &&
           (buckets[k][sub] == bucket)) begin
-        entry.valid = 1'b1;
-        entry.key = KEY_W'(k);
+        placed.present = 1'b1;
+        placed.entry.key = KEY_W'(k);
       end
     end
-    entry.impressions = counts.impressions;
-    entry.clicks = counts.clicks;
-    entry.cost = counts.cost;
-    return entry;
+    placed.entry.impressions = counts.impressions;
+    placed.entry.clicks = counts.clicks;
+    placed.entry.cost = counts.cost;
+    return placed;
   endfunction
 
-  // Compare keys everywhere and counts where the followed key sits
-  function automatic logic same_entry(input table_entry_t seen, input table_entry_t expected,
+  // A way is in use exactly where the map has a key. Compare keys everywhere and counts where
+  // the followed key sits.
+  function automatic logic same_entry(input table_entry_t seen, input placed_t expected,
                                       input logic followed);
-    return (seen.valid == expected.valid) &&
-        (!expected.valid || ((seen.key == expected.key) &&
-                             (!followed || (entry_counts(seen) == entry_counts(expected)))));
+    return (entry_in_use(seen) == expected.present) &&
+        (!expected.present ||
+         ((seen.key == expected.entry.key) &&
+          (!followed || (entry_counts(seen) == entry_counts(expected.entry)))));
   endfunction
 
   // Hit the key, else insert into the less loaded bucket, else spill
@@ -289,9 +312,11 @@ module gtw_counter_bank_fv
   for (genvar p = 0; p < 2; p++) begin : g_parity
     for (genvar s = 0; s < 2; s++) begin : g_sub
       for (genvar w = 0; w < WAYS; w++) begin : g_way
-        assign ram_read[p][s][w] = u_dut.g_parity[p].g_sub[s].g_way[w].u_ram.rd_data_r;
+        assign ram_read[p][s][w] =
+            u_dut.g_parity[p].g_sub[s].u_ram.rd_data_r[w*TABLE_ENTRY_W+:TABLE_ENTRY_W];
         for (genvar b = 0; b < BUCKETS; b++) begin : g_bucket
-          assign ram_word[p][s][w][b] = u_dut.g_parity[p].g_sub[s].g_way[w].u_ram.mem[b];
+          assign ram_word[p][s][w][b] =
+              u_dut.g_parity[p].g_sub[s].u_ram.mem[b][w*TABLE_ENTRY_W+:TABLE_ENTRY_W];
         end
       end
     end
@@ -400,10 +425,9 @@ module gtw_counter_bank_fv
     end
   end
 
-  // Decide the updates in the last two stages as the map would, in order. The new counts are
-  // added in stage 3 from the bank's own old counts and increment, which the checks below tie
-  // to the map. The solver then sees one adder on the same terms instead of proving two equal.
-  assign stage3_old = u_dut.s3_forward_r ? u_dut.s4_counters_r : u_dut.s3_old_r;
+  // Decide the updates in the last two stages as the map would, in order, and add the counts
+  // of the followed key one update at a time. The bank adds two increments at once behind an
+  // update of the same key, so the proof also shows that this equals two saturating adds.
 
   always_comb begin
     last = stage_req_r[STAGES-1];
@@ -415,10 +439,10 @@ module gtw_counter_bank_fv
       tracked_after_last = last_counts_r;
     end
     penultimate_outcome = decide(ghost_after_last, bucket_map, penultimate);
-    penultimate_counts.impressions = add_count(stage3_old.impressions,
-                                               u_dut.s3_increment_r.impressions);
-    penultimate_counts.clicks = add_count(stage3_old.clicks, u_dut.s3_increment_r.clicks);
-    penultimate_counts.cost = add_cost(stage3_old.cost, u_dut.s3_increment_r.cost);
+    penultimate_counts = add_counts(penultimate_outcome.hit ? tracked_after_last : '0,
+                                    penultimate.impressions, penultimate.clicks, penultimate.cost);
+    chained_expected = stage_valid_r[STAGES-2] && stage_valid_r[STAGES-1] && !last_outcome.spill &&
+        (last.key == penultimate.key) && (last.parity == penultimate.parity);
     for (int unsigned s = 0; s < 2; s++) begin
       last_load[s] = '0;
       for (int unsigned w = 0; w < WAYS; w++) begin
@@ -513,6 +537,8 @@ module gtw_counter_bank_fv
           assert (stage_req_r[i].key < KEY_W'(KEYS));
           assert (stage_req_r[i].bucket == bucket_map[key_index(stage_req_r[i].key)]);
           assert (stage_req_r[i].events == stage_req_r[i].impressions + stage_req_r[i].clicks);
+          assert ((stage_req_r[i].events != '0) &&
+                  (32'(stage_req_r[i].events) <= 2 * NUM_LANES));
           assert (!own_r[stage_req_r[i].parity]);
           assert (ready);
         end
@@ -563,12 +589,12 @@ module gtw_counter_bank_fv
           for (int unsigned w = 0; w < WAYS; w++) begin
             for (int unsigned b = 0; b < BUCKETS; b++) begin
               if (init_seen_r[b]) begin
-                table_entry_t expected;
+                placed_t expected;
                 expected = map_entry(ghost_r, bucket_map, tracked_r, 1'(p), 1'(s), WAY_W'(w),
                                      BUCKET_W'(b));
                 assert (same_entry(ram_word[p][s][w][b], expected,
                                    (tracked_parity == 1'(p)) &&
-                                   (expected.key == KEY_W'(tracked_key))));
+                                   (expected.entry.key == KEY_W'(tracked_key))));
               end
             end
           end
@@ -584,7 +610,7 @@ module gtw_counter_bank_fv
               table_entry_t second_entry;
               first_entry = ram_word[p][x/(WAYS*BUCKETS)][(x/BUCKETS)%WAYS][x%BUCKETS];
               second_entry = ram_word[p][y/(WAYS*BUCKETS)][(y/BUCKETS)%WAYS][y%BUCKETS];
-              assert (!(first_entry.valid && second_entry.valid &&
+              assert (!(entry_in_use(first_entry) && entry_in_use(second_entry) &&
                         (first_entry.key == second_entry.key)));
             end
           end
@@ -596,7 +622,7 @@ module gtw_counter_bank_fv
         for (int unsigned w = 0; w < WAYS; w++) begin
           assert (same_entry(fl_rd_data[w], read_expect_r[w],
                              (read_parity_r == tracked_parity) &&
-                             (read_expect_r[w].key == KEY_W'(tracked_key))));
+                             (read_expect_r[w].entry.key == KEY_W'(tracked_key))));
         end
       end
     end
@@ -652,7 +678,10 @@ module gtw_counter_bank_fv
           assert (u_dut.s4_location_r.slot.sub == last_outcome.entry.sub);
           assert (u_dut.s4_location_r.slot.bucket == last.bucket[last_outcome.entry.sub]);
           assert (u_dut.s4_location_r.way == last_outcome.entry.way);
+          assert (counts_in_use(u_dut.s4_counters_r));
           if (stage_tracked[3]) begin
+            assert (last_counts_r == add_counts(last_outcome.hit ? tracked_r : '0,
+                                                last.impressions, last.clicks, last.cost));
             assert (u_dut.s4_counters_r == last_counts_r);
           end
         end
@@ -662,16 +691,36 @@ module gtw_counter_bank_fv
       assert (u_dut.s3_write_r == (stage_valid_r[2] && !penultimate_outcome.spill));
       assert (u_dut.s3_spill_r == (stage_valid_r[2] && penultimate_outcome.spill));
       assert (u_dut.s3_insert_r == (stage_valid_r[2] && penultimate_outcome.insert));
+      assert (u_dut.s3_chained_r == chained_expected);
       if (stage_valid_r[2]) begin
         assert (u_dut.s3_location_r.slot.parity == penultimate.parity);
+        if (u_dut.s3_chained_r) begin
+          assert (u_dut.s3_addend_r.impressions ==
+                  (UPD_EVENTS_W + 1)'(last.impressions) + (UPD_EVENTS_W + 1)'(penultimate.impressions));
+          assert (u_dut.s3_addend_r.clicks ==
+                  (UPD_EVENTS_W + 1)'(last.clicks) + (UPD_EVENTS_W + 1)'(penultimate.clicks));
+          assert (u_dut.s3_addend_r.cost ==
+                  (UPD_COST_W + 1)'(last.cost) + (UPD_COST_W + 1)'(penultimate.cost));
+        end else begin
+          assert (u_dut.s3_addend_r.impressions == (UPD_EVENTS_W + 1)'(penultimate.impressions));
+          assert (u_dut.s3_addend_r.clicks == (UPD_EVENTS_W + 1)'(penultimate.clicks));
+          assert (u_dut.s3_addend_r.cost == (UPD_COST_W + 1)'(penultimate.cost));
+        end
         if (!penultimate_outcome.spill) begin
           assert (u_dut.s3_location_r.slot.sub == penultimate_outcome.entry.sub);
           assert (u_dut.s3_location_r.slot.bucket ==
                   penultimate.bucket[penultimate_outcome.entry.sub]);
           assert (u_dut.s3_location_r.way == penultimate_outcome.entry.way);
-          assert (u_dut.s4_counters_nxt == penultimate_counts);
+
+          // Behind the same key the base is the one before the stage 4 update
+          if (stage_tracked[2] && u_dut.s3_chained_r) begin
+            assert (u_dut.s3_base_r == (last_outcome.hit ? tracked_r : '0));
+          end
+          if (stage_tracked[2] && !u_dut.s3_chained_r) begin
+            assert (u_dut.s3_base_r == (penultimate_outcome.hit ? tracked_after_last : '0));
+          end
           if (stage_tracked[2]) begin
-            assert (stage3_old == (penultimate_outcome.hit ? tracked_after_last : '0));
+            assert (u_dut.s4_counters_nxt == penultimate_counts);
           end
         end
       end
@@ -680,15 +729,15 @@ module gtw_counter_bank_fv
       if (stage_valid_r[1]) begin
         for (int unsigned s = 0; s < 2; s++) begin
           for (int unsigned w = 0; w < WAYS; w++) begin
-            table_entry_t entry;
-            logic         match;
-            entry = map_entry(ghost_r, bucket_map, tracked_r, stage_req_r[1].parity, 1'(s),
-                              WAY_W'(w), stage_req_r[1].bucket[s]);
-            match = entry.valid && (entry.key == stage_req_r[1].key);
-            assert (u_dut.s2_used_r[s][w] == entry.valid);
+            placed_t expected;
+            logic    match;
+            expected = map_entry(ghost_r, bucket_map, tracked_r, stage_req_r[1].parity, 1'(s),
+                                 WAY_W'(w), stage_req_r[1].bucket[s]);
+            match = expected.present && (expected.entry.key == stage_req_r[1].key);
+            assert (u_dut.s2_used_r[s][w] == expected.present);
             assert (u_dut.s2_match_r[s][w] == match);
             if (match && stage_tracked[1]) begin
-              assert (u_dut.s2_hit_counters_r == entry_counts(entry));
+              assert (u_dut.s2_hit_counters_r == entry_counts(expected.entry));
             end
           end
         end
@@ -696,14 +745,15 @@ module gtw_counter_bank_fv
 
       // Stage 1 sees the RAM as the map has it, less the write in the log
       if (u_dut.log_write_r) begin
-        table_entry_t entry;
-        entry = map_entry(ghost_r, bucket_map, tracked_r, u_dut.log_location_r.slot.parity,
-                          u_dut.log_location_r.slot.sub, u_dut.log_location_r.way,
-                          u_dut.log_location_r.slot.bucket);
-        assert (entry.valid && (entry.key == u_dut.log_key_r));
+        placed_t expected;
+        expected = map_entry(ghost_r, bucket_map, tracked_r, u_dut.log_location_r.slot.parity,
+                             u_dut.log_location_r.slot.sub, u_dut.log_location_r.way,
+                             u_dut.log_location_r.slot.bucket);
+        assert (expected.present && (expected.entry.key == u_dut.log_key_r));
+        assert (counts_in_use(u_dut.log_counters_r));
         if ((u_dut.log_location_r.slot.parity == tracked_parity) &&
             (u_dut.log_key_r == KEY_W'(tracked_key))) begin
-          assert (u_dut.log_counters_r == entry_counts(entry));
+          assert (u_dut.log_counters_r == entry_counts(expected.entry));
         end
       end
       if (stage_valid_r[0]) begin
@@ -713,12 +763,12 @@ module gtw_counter_bank_fv
                   (u_dut.log_location_r.slot.sub == 1'(s)) &&
                   (u_dut.log_location_r.slot.bucket == stage_req_r[0].bucket[s]) &&
                   (u_dut.log_location_r.way == WAY_W'(w)))) begin
-              table_entry_t expected;
+              placed_t expected;
               expected = map_entry(ghost_r, bucket_map, tracked_r, stage_req_r[0].parity, 1'(s),
                                    WAY_W'(w), stage_req_r[0].bucket[s]);
               assert (same_entry(ram_read[stage_req_r[0].parity][s][w], expected,
                                  (stage_req_r[0].parity == tracked_parity) &&
-                                 (expected.key == KEY_W'(tracked_key))));
+                                 (expected.entry.key == KEY_W'(tracked_key))));
             end
           end
         end
@@ -730,8 +780,10 @@ module gtw_counter_bank_fv
   always_comb begin
     if (i_rst_n && !first_r) begin
       cover (spill_valid);
-      cover (read_check_r && fl_rd_data[0].valid && (fl_rd_data[0].impressions > 32'd1));
-      cover (read_check_r && fl_rd_data[0].valid && fl_rd_data[1].valid);
+      cover (read_check_r && entry_in_use(fl_rd_data[0]) && (fl_rd_data[0].impressions > 32'd1));
+      cover (read_check_r && entry_in_use(fl_rd_data[0]) && entry_in_use(fl_rd_data[1]));
+      cover (stage_valid_r[2] && u_dut.s3_chained_r && stage_tracked[2] &&
+             (tracked_after_last.impressions > 32'd1));
       for (int unsigned i = 0; i < STAGES; i++) begin
         cover (i_upd_valid && stage_valid_r[i] && (stage_req_r[i].key == i_upd_tag.key) &&
                (stage_req_r[i].parity == i_upd_tag.parity));

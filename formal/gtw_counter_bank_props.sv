@@ -50,6 +50,8 @@ module gtw_counter_bank_props
   localparam longint unsigned COST_MAX = (64'd1 << COST_W) - 1;
   localparam longint unsigned SPILL_MAX = (64'd1 << 32) - 1;
 
+  typedef table_entry_t [WAYS-1:0] bucket_t;
+
   typedef struct packed {
     logic [KEY_W-1:0]         key;
     logic                     parity;
@@ -98,11 +100,9 @@ module gtw_counter_bank_props
   // valid after a testbench preloads entries through the backdoor.
   for (genvar p = 0; p < 2; p++) begin : g_view_parity
     for (genvar s = 0; s < 2; s++) begin : g_view_sub
-      for (genvar w = 0; w < WAYS; w++) begin : g_view_way
-        assign bucket_view[p][s][w] = g_parity[p].g_sub[s].g_way[w].u_ram.mem[last.bucket[s]];
-        assign flush_view[p][s][w] =
-            g_parity[p].g_sub[s].g_way[w].u_ram.mem[i_fl_bucket[BUCKET_W-1:0]];
-      end
+      assign bucket_view[p][s] = bucket_t'(g_parity[p].g_sub[s].u_ram.mem[last.bucket[s]]);
+      assign flush_view[p][s] =
+          bucket_t'(g_parity[p].g_sub[s].u_ram.mem[i_fl_bucket[BUCKET_W-1:0]]);
     end
   end
 
@@ -175,8 +175,8 @@ module gtw_counter_bank_props
     for (int unsigned s = 0; s < 2; s++) begin
       load[s] = 0;
       for (int unsigned w = 0; w < WAYS; w++) begin
-        used[s][w] = view[s][w].valid;
-        match[s][w] = view[s][w].valid && (view[s][w].key == last.key);
+        used[s][w] = entry_in_use(view[s][w]);
+        match[s][w] = entry_in_use(view[s][w]) && (view[s][w].key == last.key);
         load[s] += int'(used[s][w]);
         if (match[s][w]) begin
           duplicate |= hit;

@@ -50,12 +50,24 @@ module gtw_counter_bank
   localparam int unsigned CAPACITY = 2 * BUCKETS * WAYS;
   localparam int unsigned SPILL_CNT_W = 32;
   localparam int unsigned MAX_LANES = 4;
+  localparam int unsigned BUCKET_BITS = WAYS * TABLE_ENTRY_W;
+  localparam int unsigned ADD_EVENTS_W = UPD_EVENTS_W + 1;
+  localparam int unsigned ADD_COST_W = UPD_COST_W + 1;
+  localparam int unsigned MAX_ADD_EVENTS = 2 * 2 * MAX_LANES;
+  localparam longint unsigned MAX_ADD_COST = 64'(MAX_ADD_EVENTS) * ((64'd1 << COST_IN_W) - 1);
 
   typedef struct packed {
     logic [UPD_EVENTS_W-1:0] impressions;
     logic [UPD_EVENTS_W-1:0] clicks;
     logic [UPD_COST_W-1:0]   cost;
   } increment_t;
+
+  // Increment of one update, or of two updates of one key in a row
+  typedef struct packed {
+    logic [ADD_EVENTS_W-1:0] impressions;
+    logic [ADD_EVENTS_W-1:0] clicks;
+    logic [ADD_COST_W-1:0]   cost;
+  } addend_t;
 
   typedef struct packed {
     logic [COUNT_W-1:0] impressions;
@@ -82,6 +94,8 @@ module gtw_counter_bank
     logic [UPD_EVENTS_W-1:0]  events;
   } request_t;
 
+  typedef table_entry_t [WAYS-1:0] bucket_t;
+
   // Parameter checks
   if ((BUCKETS < 2) || (BUCKETS > (1 << BUCKET_FIELD_W)) || ((BUCKETS & (BUCKETS - 1)) != 0)) begin : g_bad_buckets
     $error("BUCKETS must be a power of two from 2 to 256");
@@ -93,7 +107,6 @@ module gtw_counter_bank
   function automatic table_entry_t make_entry(input logic [KEY_W-1:0] key,
                                               input counters_t counters);
     table_entry_t entry;
-    entry.valid = 1'b1;
     entry.key = key;
     entry.impressions = counters.impressions;
     entry.clicks = counters.clicks;
@@ -101,18 +114,35 @@ module gtw_counter_bank
     return entry;
   endfunction
 
+  // Saturate on the carry out of the sum
   function automatic logic [COUNT_W-1:0] add_count(input logic [COUNT_W-1:0] base,
-                                                   input logic [UPD_EVENTS_W-1:0] delta);
+                                                   input logic [ADD_EVENTS_W-1:0] delta);
     logic [COUNT_W:0] sum;
     sum = {1'b0, base} + (COUNT_W + 1)'(delta);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
   function automatic logic [COST_W-1:0] add_cost(input logic [COST_W-1:0] base,
-                                                 input logic [UPD_COST_W-1:0] delta);
+                                                 input logic [ADD_COST_W-1:0] delta);
     logic [COST_W:0] sum;
     sum = {1'b0, base} + (COST_W + 1)'(delta);
     return sum[COST_W] ? '1 : sum[COST_W-1:0];
+  endfunction
+
+  function automatic addend_t own_addend(input increment_t increment);
+    addend_t addend;
+    addend.impressions = ADD_EVENTS_W'(increment.impressions);
+    addend.clicks = ADD_EVENTS_W'(increment.clicks);
+    addend.cost = ADD_COST_W'(increment.cost);
+    return addend;
+  endfunction
+
+  function automatic addend_t pair_addend(input increment_t first, input increment_t second);
+    addend_t addend;
+    addend.impressions = ADD_EVENTS_W'(first.impressions) + ADD_EVENTS_W'(second.impressions);
+    addend.clicks = ADD_EVENTS_W'(first.clicks) + ADD_EVENTS_W'(second.clicks);
+    addend.cost = ADD_COST_W'(first.cost) + ADD_COST_W'(second.cost);
+    return addend;
   endfunction
 
   function automatic logic same_bucket(input slot_t slot, input logic parity, input logic sub,
@@ -154,8 +184,9 @@ module gtw_counter_bank
     return way;
   endfunction
 
-  // RAM read data of every way
-  table_entry_t                                     ram_rd_data         [2][2][WAYS];
+  // RAM ports, one bucket word per parity and sub-table
+  bucket_t                                          ram_rd_data         [2][2];
+  table_entry_t                                     update_entry;
 
   // Stage 1: RAM data and write log merge
   logic                                             s1_valid_r;
@@ -175,24 +206,28 @@ module gtw_counter_bank
   logic         [             1:0][       WAYS-1:0] s2_used_view;
   logic         [             1:0][     LOAD_W-1:0] s2_load;
   logic                                             s2_hit;
+  addend_t                                          s2_own_addend;
+  addend_t                                          s2_pair_addend;
 
   // Stage 3: count stage
   logic                                             s3_valid_r;
   logic                                             s3_write_r;
   logic                                             s3_insert_r;
   logic                                             s3_spill_r;
-  logic                                             s3_forward_r;
+  logic                                             s3_chained_r;
   location_t                                        s3_location_r;
   logic         [       KEY_W-1:0]                  s3_key_r;
   increment_t                                       s3_increment_r;
   logic         [UPD_EVENTS_W-1:0]                  s3_events_r;
-  counters_t                                        s3_old_r;
+  counters_t                                        s3_base_r;
+  addend_t                                          s3_addend_r;
   logic                                             s3_write_nxt;
   logic                                             s3_insert_nxt;
   logic                                             s3_spill_nxt;
-  logic                                             s3_forward_nxt;
+  logic                                             s3_chained_nxt;
   location_t                                        s3_location_nxt;
-  counters_t                                        s3_old_nxt;
+  counters_t                                        s3_base_nxt;
+  addend_t                                          s3_addend_nxt;
 
   // Stage 4: RAM write and spill
   logic                                             s4_valid_r;
@@ -280,8 +315,8 @@ module gtw_counter_bank
             ) && (s4_location_r.way == WAY_W'(w))) begin
           view = make_entry(s4_key_r, s4_counters_r);
         end
-        s2_used_nxt[s][w]  = view.valid;
-        s2_match_nxt[s][w] = view.valid && (view.key == s1_request_r.key);
+        s2_used_nxt[s][w]  = entry_in_use(view);
+        s2_match_nxt[s][w] = entry_in_use(view) && (view.key == s1_request_r.key);
         if (s2_match_nxt[s][w]) begin
           s2_hit_counters_nxt.impressions |= view.impressions;
           s2_hit_counters_nxt.clicks |= view.clicks;
@@ -309,10 +344,13 @@ module gtw_counter_bank
     end
   end
 
+  // Form both increments ahead of the key compare, which then only selects one
+  assign s2_own_addend  = own_addend(s2_request_r.increment);
+  assign s2_pair_addend = pair_addend(s3_increment_r, s2_request_r.increment);
+
   // In stage 2 (cycle c+2) the view still lacks the writes of cycles c+2 and c+3. Stage 4
   // issues the first now and its entry is merged in full. The second belongs to the update
-  // in stage 3, whose way and key are merged here, while its counts are not ready until the
-  // next cycle and are taken in stage 3 (s3_forward_r).
+  // in stage 3, whose way and key are merged here and whose counts are not ready yet.
   always_comb begin
     logic [1:0] s4_same_bucket;
     logic [1:0] s3_same_bucket;
@@ -366,15 +404,23 @@ module gtw_counter_bank
     s3_location_nxt.slot.bucket = s2_request_r.bucket[s3_location_nxt.slot.sub];
     s3_write_nxt = !s3_spill_nxt;
     s3_insert_nxt = !s2_hit && !s3_spill_nxt;
-    s3_forward_nxt = counts_from_s3;
+    s3_chained_nxt = counts_from_s3;
 
-    // Take the old counts of the hit way, newest source first
-    if (counts_from_s4) begin
-      s3_old_nxt = s4_counters_r;
+    // Choose the base and increment of the count stage, stage 3 ahead of stage 4. Behind the
+    // same key in stage 3, take that update's base and add both increments. If that update
+    // was itself chained, its base is one write old, so the stage 4 result is taken instead.
+    if (counts_from_s3) begin
+      s3_base_nxt   = s3_chained_r ? s4_counters_r : s3_base_r;
+      s3_addend_nxt = s2_pair_addend;
+    end else if (counts_from_s4) begin
+      s3_base_nxt   = s4_counters_r;
+      s3_addend_nxt = s2_own_addend;
     end else if (s2_hit) begin
-      s3_old_nxt = s2_hit_counters_r;
+      s3_base_nxt   = s2_hit_counters_r;
+      s3_addend_nxt = s2_own_addend;
     end else begin
-      s3_old_nxt = '0;
+      s3_base_nxt   = '0;
+      s3_addend_nxt = s2_own_addend;
     end
   end
 
@@ -385,13 +431,13 @@ module gtw_counter_bank
       s3_write_r   <= 1'b0;
       s3_insert_r  <= 1'b0;
       s3_spill_r   <= 1'b0;
-      s3_forward_r <= 1'b0;
+      s3_chained_r <= 1'b0;
     end else begin
       s3_valid_r   <= s2_valid_r;
       s3_write_r   <= s2_valid_r && s3_write_nxt;
       s3_insert_r  <= s2_valid_r && s3_insert_nxt;
       s3_spill_r   <= s2_valid_r && s3_spill_nxt;
-      s3_forward_r <= s2_valid_r && s3_forward_nxt;
+      s3_chained_r <= s2_valid_r && s3_chained_nxt;
     end
   end
 
@@ -401,18 +447,16 @@ module gtw_counter_bank
       s3_key_r <= s2_request_r.key;
       s3_increment_r <= s2_request_r.increment;
       s3_events_r <= s2_request_r.events;
-      s3_old_r <= s3_old_nxt;
+      s3_base_r <= s3_base_nxt;
+      s3_addend_r <= s3_addend_nxt;
     end
   end
 
-  // In stage 3 (cycle c+3) only the update in stage 4 is still unseen. When it wrote the way
-  // that this update hits, its new counts replace the old ones from stage 2.
+  // Add with saturation
   always_comb begin
-    counters_t old;
-    old = s3_forward_r ? s4_counters_r : s3_old_r;
-    s4_counters_nxt.impressions = add_count(old.impressions, s3_increment_r.impressions);
-    s4_counters_nxt.clicks = add_count(old.clicks, s3_increment_r.clicks);
-    s4_counters_nxt.cost = add_cost(old.cost, s3_increment_r.cost);
+    s4_counters_nxt.impressions = add_count(s3_base_r.impressions, s3_addend_r.impressions);
+    s4_counters_nxt.clicks = add_count(s3_base_r.clicks, s3_addend_r.clicks);
+    s4_counters_nxt.cost = add_cost(s3_base_r.cost, s3_addend_r.cost);
   end
 
   // Stage 4 register
@@ -489,59 +533,66 @@ module gtw_counter_bank
     end
   end
 
-  // Tables: one RAM per parity, sub-table and way
+  // Place the stage 4 entry in every way, so that the way enable alone picks its place
+  assign update_entry = make_entry(s4_key_r, s4_counters_r);
+
+  // Tables: one RAM of bucket words per parity and sub-table
   for (genvar p = 0; p < 2; p++) begin : g_parity
     for (genvar s = 0; s < 2; s++) begin : g_sub
-      for (genvar w = 0; w < WAYS; w++) begin : g_way
-        localparam logic PARITY = (p != 0);
-        localparam logic SUB = (s != 0);
-        localparam logic [WAY_W-1:0] WAY = WAY_W'(unsigned'(w));
+      localparam logic PARITY = (p != 0);
+      localparam logic SUB = (s != 0);
 
-        logic                        rd_en;
-        logic         [BUCKET_W-1:0] rd_addr;
-        logic                        wr_en;
-        logic         [BUCKET_W-1:0] wr_addr;
-        table_entry_t                wr_data;
+      logic                   rd_en;
+      logic [   BUCKET_W-1:0] rd_addr;
+      logic [BUCKET_BITS-1:0] rd_data;
+      logic [       WAYS-1:0] wr_en;
+      logic [   BUCKET_W-1:0] wr_addr;
+      logic [BUCKET_BITS-1:0] wr_data;
+      logic                   flush_write;
+      logic                   update_write;
 
-        // Give the ports to the flush while it owns the parity
-        always_comb begin
-          if (i_flush_owns[p]) begin
-            rd_en   = i_fl_rd_en && (i_fl_parity == PARITY) && (i_fl_sub == SUB);
-            rd_addr = fl_bucket;
-            wr_en   = i_fl_init || (i_fl_clear && (i_fl_parity == PARITY) && (i_fl_sub == SUB));
-            wr_addr = fl_bucket;
-            wr_data = '0;
-          end else begin
-            rd_en = i_upd_valid && (i_upd_tag.parity == PARITY);
-            rd_addr = SUB ? i_upd_tag.bucket1[BUCKET_W-1:0] : i_upd_tag.bucket0[BUCKET_W-1:0];
-            wr_en = s4_write_r && (s4_location_r.slot.parity == PARITY) && (s4_location_r.slot.sub == SUB) &&
-                (s4_location_r.way == WAY);
-            wr_addr = s4_location_r.slot.bucket;
-            wr_data = make_entry(s4_key_r, s4_counters_r);
-          end
+      // Give the ports to the flush while it owns the parity
+      always_comb begin
+        flush_write = i_fl_init || (i_fl_clear && (i_fl_parity == PARITY) && (i_fl_sub == SUB));
+        update_write = s4_write_r && (s4_location_r.slot.parity == PARITY) &&
+            (s4_location_r.slot.sub == SUB);
+        if (i_flush_owns[p]) begin
+          rd_en = i_fl_rd_en && (i_fl_parity == PARITY) && (i_fl_sub == SUB);
+          rd_addr = fl_bucket;
+          wr_en = {WAYS{flush_write}};
+          wr_addr = fl_bucket;
+          wr_data = '0;
+        end else begin
+          rd_en = i_upd_valid && (i_upd_tag.parity == PARITY);
+          rd_addr = SUB ? i_upd_tag.bucket1[BUCKET_W-1:0] : i_upd_tag.bucket0[BUCKET_W-1:0];
+          wr_en = '0;
+          wr_en[s4_location_r.way] = update_write;
+          wr_addr = s4_location_r.slot.bucket;
+          wr_data = {WAYS{update_entry}};
         end
-
-        gtw_ram_1r1w #(
-            .DEPTH(BUCKETS),
-            .WIDTH(TABLE_ENTRY_W)
-        ) u_ram (
-            .i_clk    (i_clk),
-            .i_rd_en  (rd_en),
-            .i_rd_addr(rd_addr),
-            .o_rd_data(ram_rd_data[p][s][w]),
-            .i_wr_en  (wr_en),
-            .i_wr_addr(wr_addr),
-            .i_wr_data(wr_data)
-        );
       end
+
+      gtw_ram_1r1w #(
+          .DEPTH   (BUCKETS),
+          .WIDTH   (BUCKET_BITS),
+          .SEGMENTS(WAYS)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rd_en  (rd_en),
+          .i_rd_addr(rd_addr),
+          .o_rd_data(rd_data),
+          .i_wr_en  (wr_en),
+          .i_wr_addr(wr_addr),
+          .i_wr_data(wr_data)
+      );
+
+      assign ram_rd_data[p][s] = bucket_t'(rd_data);
     end
   end
 
   // Drive outputs
   always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      o_fl_rd_data[w] = ram_rd_data[fl_parity_r][fl_sub_r][w];
-    end
+    o_fl_rd_data = ram_rd_data[fl_parity_r][fl_sub_r];
     for (int unsigned p = 0; p < 2; p++) begin
       o_parity_busy[p] = (s1_valid_r && (s1_request_r.parity == 1'(p))) ||
           (s2_valid_r && (s2_request_r.parity == 1'(p))) ||
@@ -595,9 +646,9 @@ module gtw_counter_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> $onehot0(s2_match_view));
   a_forward_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_forward_r |-> (s4_write_r && (s4_location_r == s3_location_r) && (s4_key_r == s3_key_r)));
+      s3_chained_r |-> (s4_write_r && (s4_location_r == s3_location_r) && (s4_key_r == s3_key_r)));
   a_forward_not_insert :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_forward_r |-> !s3_insert_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_chained_r |-> !s3_insert_r);
   a_outcome_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> $onehot(
       {s3_write_r, s3_spill_r}
@@ -610,6 +661,37 @@ module gtw_counter_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s4_write_r && log_write_r && (s4_location_r == log_location_r)) |->
       (s4_key_r == log_key_r));
+
+  // Increment of the count stage
+  a_addend_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s3_valid_r && !s3_chained_r) |-> (s3_addend_r == own_addend(s3_increment_r)));
+  a_addend_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_chained_r |-> (s3_addend_r == pair_addend(s4_increment_r, s3_increment_r)));
+  a_addend_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |->
+      (((32'(s3_addend_r.impressions) + 32'(s3_addend_r.clicks)) inside {[1 : MAX_ADD_EVENTS]}) &&
+       (64'(s3_addend_r.cost) <= MAX_ADD_COST)));
+  a_write_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_write_r |-> entry_in_use(update_entry));
+
+  // Table write enables: one way for an update, the whole word of zeros for a clear
+  for (genvar p = 0; p < 2; p++) begin : g_write_check
+    for (genvar s = 0; s < 2; s++) begin : g_sub_check
+      a_update_one_way :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !i_flush_owns[p] |->
+          (g_parity[p].g_sub[s].wr_en ==
+           (g_parity[p].g_sub[s].update_write ? (WAYS'(1) << s4_location_r.way) : '0)));
+      a_clear_whole_word :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_flush_owns[p] |->
+          ((g_parity[p].g_sub[s].wr_en == '0) ||
+           ((g_parity[p].g_sub[s].wr_en == '1) && (g_parity[p].g_sub[s].wr_data == '0))));
+    end
+  end
 
   // Counters
   for (genvar p = 0; p < 2; p++) begin : g_count_check

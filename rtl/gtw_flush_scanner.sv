@@ -145,7 +145,7 @@ module gtw_flush_scanner
       end
     end
     for (int unsigned w = 0; w < WAYS; w++) begin
-      return_mask[w] = return_bucket[w].valid;
+      return_mask[w] = entry_in_use(return_bucket[w]);
     end
   end
 

@@ -146,9 +146,8 @@ package gtw_pkg;
   localparam int unsigned UPD_EVENTS_W = 4;
   localparam int unsigned UPD_COST_W = COST_IN_W + 3;
 
-  // Counter table entry
+  // Counter table entry, in use while it holds an impression or a click
   typedef struct packed {
-    logic                 valid;
     logic [KEY_W-1:0]     key;
     logic [COUNT_W-1:0]   impressions;
     logic [COUNT_W-1:0]   clicks;
@@ -156,6 +155,13 @@ package gtw_pkg;
   } table_entry_t;
 
   localparam int unsigned TABLE_ENTRY_W = $bits(table_entry_t);
+
+  // The key and cost of the entry play no part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic entry_in_use(input table_entry_t entry);
+    return (entry.impressions != '0) || (entry.clicks != '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Side ring entry
   typedef enum logic [1:0] {

@@ -3,16 +3,23 @@
 module gtw_ram_1r1w #(
   parameter int unsigned DEPTH = 256,
   parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter int unsigned SEGMENTS = 1,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned SEGMENT_W = WIDTH / SEGMENTS
 ) (
-  input  logic              i_clk,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]  o_rd_data,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]  i_wr_data
+  input  logic                i_clk,
+  input  logic                i_rd_en,
+  input  logic [  ADDR_W-1:0] i_rd_addr,
+  output logic [   WIDTH-1:0] o_rd_data,
+  input  logic [SEGMENTS-1:0] i_wr_en,
+  input  logic [  ADDR_W-1:0] i_wr_addr,
+  input  logic [   WIDTH-1:0] i_wr_data
 );
+
+  // Parameter checks
+  if ((SEGMENTS < 1) || ((WIDTH % SEGMENTS) != 0)) begin : g_bad_segments
+    $error("SEGMENTS must divide WIDTH into equal write segments");
+  end
 
 `ifdef GTW_RAM_MACROS
   // Macro tile and the largest array kept in flops
@@ -33,6 +40,8 @@ module gtw_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0]       rd_word;
     logic [MACRO_ADDR_W-1:0]       wr_word;
     logic [PADDED_W-1:0]           wr_data_padded;
+    logic [PADDED_W-1:0]           wr_mask_padded;
+    logic [COLUMNS-1:0]            column_wr_en;
     logic [ROWS-1:0][PADDED_W-1:0] row_data;
 
     // Split addresses into macro row and word
@@ -45,7 +54,20 @@ module gtw_ram_1r1w #(
         rd_row = ROW_W'(i_rd_addr >> MACRO_ADDR_W);
         wr_row = ROW_W'(i_wr_addr >> MACRO_ADDR_W);
       end
-      wr_data_padded = PADDED_W'(i_wr_data);
+      wr_data_padded = '0;
+      wr_data_padded[WIDTH-1:0] = i_wr_data;
+    end
+
+    // Spread the segment enables over the bit mask of the macro columns.
+    // A segment need not line up with a column, so a column can take part of two segments.
+    always_comb begin
+      wr_mask_padded = '0;
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        wr_mask_padded[b] = i_wr_en[b/SEGMENT_W];
+      end
+      for (int unsigned c = 0; c < COLUMNS; c++) begin
+        column_wr_en[c] = |wr_mask_padded[c*MACRO_WIDTH+:MACRO_WIDTH];
+      end
     end
 
     // Remember the row of the last read
@@ -66,10 +88,10 @@ module gtw_ram_1r1w #(
           .raddr_in (rd_word),
           .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wclk     (i_clk),
-          .wen_in   (i_wr_en && (wr_row == ROW_INDEX)),
+          .wen_in   (column_wr_en[c] && (wr_row == ROW_INDEX)),
           .waddr_in (wr_word),
           .wdata_in (wr_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}})
+          .wmask_in (wr_mask_padded[c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -84,8 +106,10 @@ module gtw_ram_1r1w #(
       if (i_rd_en) begin
         rd_data_r <= mem[i_rd_addr];
       end
-      if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
+      for (int unsigned s = 0; s < SEGMENTS; s++) begin
+        if (i_wr_en[s]) begin
+          mem[i_wr_addr][s*SEGMENT_W+:SEGMENT_W] <= i_wr_data[s*SEGMENT_W+:SEGMENT_W];
+        end
       end
     end
 
@@ -100,8 +124,10 @@ module gtw_ram_1r1w #(
     if (i_rd_en) begin
       rd_data_r <= mem[i_rd_addr];
     end
-    if (i_wr_en) begin
-      mem[i_wr_addr] <= i_wr_data;
+    for (int unsigned s = 0; s < SEGMENTS; s++) begin
+      if (i_wr_en[s]) begin
+        mem[i_wr_addr][s*SEGMENT_W+:SEGMENT_W] <= i_wr_data[s*SEGMENT_W+:SEGMENT_W];
+      end
     end
   end
 
@@ -110,7 +136,11 @@ module gtw_ram_1r1w #(
 
 `ifndef SYNTHESIS
   a_rd_addr_range : assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH));
-  a_wr_addr_range : assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH));
+  a_wr_addr_range : assert property (@(posedge i_clk) (|i_wr_en) |-> (32'(i_wr_addr) < DEPTH));
+
+  // An unknown enable beside a known one would write some segments and silently skip others
+  a_wr_en_known :
+  assert property (@(posedge i_clk) (|i_wr_en) |-> !$isunknown({i_wr_en, i_wr_addr}));
 `endif
 
 endmodule

@@ -164,6 +164,8 @@ module tb_counter_bank_env
   localparam int unsigned PRELOAD_KEYS = 4;
   localparam int unsigned PRELOAD_ROUNDS = 8;
   localparam int unsigned MAX_PRELOAD_ROUNDS = 64;
+  localparam int unsigned UPDATE_WRITE_DELAY = 4;
+  localparam int unsigned COST_RUN_UPDATES = 6;
   localparam int COST_NORMAL = 0;
   localparam int COST_HEAVY = 1;
 
@@ -290,13 +292,23 @@ module tb_counter_bank_env
   int unsigned backdoor_way;
   table_entry_t backdoor_entry;
 
+  // Cycles in which an update write and an update read meet in one bucket word
+  int unsigned same_word_cycles;
+
   for (genvar p = 0; p < 2; p++) begin : g_backdoor_parity
     for (genvar s = 0; s < 2; s++) begin : g_backdoor_sub
-      for (genvar w = 0; w < WAYS; w++) begin : g_backdoor_way
-        always @(backdoor_go) begin
-          if ((backdoor_parity == 1'(p)) && (backdoor_sub == 1'(s)) && (backdoor_way == w)) begin
-            u_dut.g_parity[p].g_sub[s].g_way[w].u_ram.mem[backdoor_bucket] = backdoor_entry;
-          end
+      always @(backdoor_go) begin
+        if ((backdoor_parity == 1'(p)) && (backdoor_sub == 1'(s))) begin
+          u_dut.g_parity[p].g_sub[s].u_ram.mem[backdoor_bucket][backdoor_way*TABLE_ENTRY_W+:TABLE_ENTRY_W] =
+              backdoor_entry;
+        end
+      end
+
+      always @(posedge i_clk) begin
+        if ((rst_n === 1'b1) && !flush_owns[p] && u_dut.g_parity[p].g_sub[s].rd_en &&
+            (u_dut.g_parity[p].g_sub[s].wr_en != '0) &&
+            (u_dut.g_parity[p].g_sub[s].rd_addr == u_dut.g_parity[p].g_sub[s].wr_addr)) begin
+          same_word_cycles++;
         end
       end
     end
@@ -331,6 +343,17 @@ module tb_counter_bank_env
     end while (key_buckets.exists(
         key
     ));
+    return key;
+  endfunction
+
+  // New key on chosen buckets, with random bits above the bucket index
+  function automatic logic [KEY_W-1:0] placed_key(input int unsigned bucket0,
+                                                  input int unsigned bucket1);
+    logic [   KEY_W-1:0] key;
+    logic [BUCKET_FIELD_W-1:0] high;
+    key = new_key();
+    high = BUCKET_FIELD_W'($urandom()) & ~BUCKET_FIELD_W'(BUCKETS - 1);
+    key_buckets[key] = {high | BUCKET_FIELD_W'(bucket1), high | BUCKET_FIELD_W'(bucket0)};
     return key;
   endfunction
 
@@ -621,25 +644,32 @@ module tb_counter_bank_env
     end
   endtask
 
-  // Write one table entry through the backdoor and into the reference
-  task automatic preload(input logic [KEY_W-1:0] key, input logic parity);
+  // Write the counters of one live entry through the backdoor and into the reference
+  task automatic preload_counts(input logic [KEY_W-1:0] key, input logic parity,
+                                input logic [COUNT_W-1:0] impressions,
+                                input logic [COUNT_W-1:0] clicks, input logic [COST_W-1:0] cost);
     ref_entry_t entry;
     entry = ref_map[{parity, key}];
-    entry.impressions = COUNT_W'(COUNT_MAX - $urandom_range(0, 6));
-    entry.clicks = COUNT_W'(COUNT_MAX - $urandom_range(0, 6));
-    entry.cost = COST_W'(COST_MAX - $urandom_range(0, 1 << 20));
+    entry.impressions = impressions;
+    entry.clicks = clicks;
+    entry.cost = cost;
     ref_map[{parity, key}] = entry;
     backdoor_parity = parity;
     backdoor_sub = entry.sub;
     backdoor_bucket = BUCKET_W'(entry.bucket);
     backdoor_way = 32'(entry.way);
-    backdoor_entry.valid = 1'b1;
     backdoor_entry.key = key;
     backdoor_entry.impressions = entry.impressions;
     backdoor_entry.clicks = entry.clicks;
     backdoor_entry.cost = entry.cost;
     ->backdoor_go;
     @(negedge i_clk);
+  endtask
+
+  task automatic preload(input logic [KEY_W-1:0] key, input logic parity);
+    preload_counts(key, parity, COUNT_W'(COUNT_MAX - $urandom_range(0, 6)),
+                   COUNT_W'(COUNT_MAX - $urandom_range(0, 6)),
+                   COST_W'(COST_MAX - $urandom_range(0, 1 << 20)));
   endtask
 
   // Saturate cost by traffic, and every counter from preloaded values
@@ -699,9 +729,150 @@ module tb_counter_bank_env
     end
   endtask
 
-  // Read every bucket of a parity through the flush port
-  task automatic flush_pass(input logic parity, input logic clear, input logic expect_empty);
-    flush_expect_t expected;
+  // Issue one key at the given cycles, idle in between
+  task automatic issue_pattern(input logic [KEY_W-1:0] key, input logic parity,
+                               input int unsigned offsets[$], input int cost_mode);
+    int unsigned now;
+    now = 0;
+    foreach (offsets[i]) begin
+      if (offsets[i] > now) begin
+        idle(offsets[i] - now);
+      end
+      issue(key, parity, cost_mode);
+      now = offsets[i] + 1;
+    end
+    idle(2 * UPDATE_WRITE_DELAY);
+  endtask
+
+  task automatic wait_idle();
+    while (pending.size() > 0) begin
+      @(negedge i_clk);
+    end
+    idle(3);
+  endtask
+
+  // Insert a key in the cycle in which the previous insert writes the same bucket word. The
+  // RAM returns the word without that write, and the new key must still take the next way.
+  // Two fillers load sub-table 1 first, so that both inserts choose sub-table 0.
+  task automatic same_word_insert(input logic parity);
+    logic        [KEY_W-1:0] filler_first;
+    logic        [KEY_W-1:0] filler_second;
+    logic        [KEY_W-1:0] first;
+    logic        [KEY_W-1:0] second;
+    int unsigned             bucket;
+    int unsigned             filler_bucket;
+    int unsigned             other_bucket;
+    int unsigned             cycles_before;
+    $display("[%s] cycle %0d: parity %0d, insert beside a write of the same word", NAME,
+             cycle_count, parity);
+    bucket = $urandom_range(0, BUCKETS - 1);
+    filler_bucket = (bucket + 1) % BUCKETS;
+    other_bucket = $urandom_range(0, BUCKETS - 1);
+    filler_first = placed_key(filler_bucket, other_bucket);
+    filler_second = placed_key(filler_bucket, other_bucket);
+    first = placed_key(bucket, other_bucket);
+    second = placed_key(bucket, other_bucket);
+    if ((ref_load[parity][0][bucket] != 0) || (ref_load[parity][0][filler_bucket] != 0) ||
+        (ref_load[parity][1][other_bucket] != 0)) begin
+      fail("same-word insert needs an empty table");
+    end
+    issue_pattern(filler_first, parity, '{0}, COST_NORMAL);
+    issue_pattern(filler_second, parity, '{0}, COST_NORMAL);
+    cycles_before = same_word_cycles;
+    issue(first, parity, COST_NORMAL);
+    idle(UPDATE_WRITE_DELAY - 1);
+    issue(second, parity, COST_NORMAL);
+    idle(2 * UPDATE_WRITE_DELAY);
+    if (same_word_cycles == cycles_before) begin
+      fail("the second insert did not read the word in the cycle of the first write");
+    end
+    if ((ref_map[{parity, first}].sub != 1'b0) || (ref_map[{parity, second}].sub != 1'b0) ||
+        (ref_map[{parity, second}].way != 8'd1)) begin
+      fail("the reference did not place both keys in one bucket word");
+    end
+  endtask
+
+  // One key at cycles 0, 1, 4 and another at 0, 1, 2, 5, first as inserts and then as hits
+  task automatic merge_order(input logic parity);
+    logic [KEY_W-1:0] first;
+    logic [KEY_W-1:0] second;
+    $display("[%s] cycle %0d: parity %0d, merge order", NAME, cycle_count, parity);
+    first = placed_key($urandom_range(0, BUCKETS - 1), $urandom_range(0, BUCKETS - 1));
+    second = placed_key($urandom_range(0, BUCKETS - 1), $urandom_range(0, BUCKETS - 1));
+    repeat (2) begin
+      issue_pattern(first, parity, '{0, 1, 4}, COST_NORMAL);
+      issue_pattern(second, parity, '{0, 1, 2, 5}, COST_NORMAL);
+    end
+  endtask
+
+  // Three updates in a row, so that stage 3 and stage 4 both hold the key, then one more
+  // after every spacing
+  task automatic spacing_both_matching(input logic parity);
+    logic [KEY_W-1:0] key;
+    $display("[%s] cycle %0d: parity %0d, stages 3 and 4 matching at every spacing", NAME,
+             cycle_count, parity);
+    key = placed_key($urandom_range(0, BUCKETS - 1), $urandom_range(0, BUCKETS - 1));
+    for (int unsigned spacing = 1; spacing <= MAX_SPACING; spacing++) begin
+      issue_pattern(key, parity, '{0, 1, 2, 2 + spacing}, COST_NORMAL);
+    end
+  endtask
+
+  // Preload a cost that saturates on the third of six back-to-back updates of one key
+  task automatic cost_saturation_run(input logic parity);
+    logic        [KEY_W-1:0] key;
+    longint unsigned         headroom;
+    int                      saturated_at;
+    $display("[%s] cycle %0d: parity %0d, cost saturation inside a run", NAME, cycle_count,
+             parity);
+    key = placed_key($urandom_range(0, BUCKETS - 1), $urandom_range(0, BUCKETS - 1));
+    issue_pattern(key, parity, '{0}, COST_NORMAL);
+    wait_idle();
+    headroom = 64'(5 * NUM_LANES) << COST_IN_W;
+    preload_counts(key, parity, COUNT_W'(COUNT_MAX - 3 * NUM_LANES),
+                   COUNT_W'(COUNT_MAX - 3 * NUM_LANES), COST_W'(COST_MAX - headroom));
+    saturated_at = -1;
+    for (int unsigned i = 0; i < COST_RUN_UPDATES; i++) begin
+      issue(key, parity, COST_HEAVY);
+      if ((saturated_at < 0) && (ref_map[{parity, key}].cost == COST_W'(COST_MAX))) begin
+        saturated_at = i;
+      end
+    end
+    idle(2 * UPDATE_WRITE_DELAY);
+    if ((saturated_at < 1) || (saturated_at > COST_RUN_UPDATES - 2)) begin
+      fail($sformatf("cost saturated at update %0d of the run, not inside it", saturated_at));
+    end
+  endtask
+
+  // Directed cases on an empty table, each parity checked by a flush, then a clear of each
+  // parity beside updates of the other
+  task automatic directed_cases();
+    for (int unsigned p = 0; p < 2; p++) begin
+      same_word_insert(1'(p));
+      flush_parity(1'(p));
+      merge_order(1'(p));
+      spacing_both_matching(1'(p));
+      cost_saturation_run(1'(p));
+      flush_parity(1'(p));
+    end
+    $display("[%s] cycle %0d: clears beside updates of the other parity", NAME, cycle_count);
+    random_traffic(RANDOM_UPDATES / 8);
+    flush_parity(1'b0, 1'b1);
+    flush_parity(1'b1, 1'b1);
+  endtask
+
+  // Read every bucket of a parity through the flush port. Beside a clear, the other parity
+  // takes an update in every cycle, read at the cleared index in sub-table 0 and written at
+  // the cleared index in sub-table 1.
+  task automatic flush_pass(input logic parity, input logic clear, input logic expect_empty,
+                            input bit beside = 1'b0);
+    flush_expect_t               expected;
+    logic          [   KEY_W-1:0] beside_keys[BUCKETS];
+    int unsigned                 target;
+    if (beside) begin
+      for (int unsigned b = 0; b < BUCKETS; b++) begin
+        beside_keys[b] = placed_key(b, b);
+      end
+    end
     flush_seen.delete();
     for (int unsigned s = 0; s < 2; s++) begin
       for (int unsigned b = 0; b < BUCKETS; b++) begin
@@ -716,12 +887,17 @@ module tb_counter_bank_env
         expected.bucket = BUCKET_W'(b);
         expected.expect_empty = expect_empty;
         flush_pending.push_back(expected);
-        @(negedge i_clk);
+        if (beside) begin
+          target = (s == 0) ? b : ((b + UPDATE_WRITE_DELAY) % BUCKETS);
+          issue(beside_keys[target], !parity, COST_NORMAL);
+        end else begin
+          @(negedge i_clk);
+        end
         fl_rd_en = 1'b0;
         fl_clear = 1'b0;
         fl_parity = 1'($urandom());
         fl_sub = 1'($urandom());
-        if ($urandom_range(0, 7) == 0) begin
+        if (!beside && ($urandom_range(0, 7) == 0)) begin
           repeat ($urandom_range(1, 3)) @(negedge i_clk);
         end
       end
@@ -766,7 +942,7 @@ module tb_counter_bank_env
   endfunction
 
   // Hand a parity to the flush, check and clear it, and release it
-  task automatic flush_parity(input logic parity);
+  task automatic flush_parity(input logic parity, input bit beside = 1'b0);
     longint unsigned spilled;
     wait_quiet(parity);
     $display("[%s] cycle %0d: flush of parity %0d, %0d live keys", NAME, cycle_count, parity,
@@ -788,7 +964,7 @@ module tb_counter_bank_env
            ));
     end
     flush_pass(parity, 1'b0, 1'b0);
-    flush_pass(parity, 1'b1, 1'b0);
+    flush_pass(parity, 1'b1, 1'b0, beside);
     flush_pass(parity, 1'b0, 1'b1);
     release_pulse[parity] = 1'b1;
     @(negedge i_clk);
@@ -909,7 +1085,6 @@ module tb_counter_bank_env
               (w < ref_load[flush_expected.parity][flush_expected.sub][flush_expected.bucket])) begin
             key = ref_way_key[flush_expected.parity][flush_expected.sub][flush_expected.bucket][w];
             entry = ref_map[{flush_expected.parity, key}];
-            want.valid = 1'b1;
             want.key = key;
             want.impressions = entry.impressions;
             want.clicks = entry.clicks;
@@ -926,7 +1101,7 @@ module tb_counter_bank_env
                  want
                  ));
           end
-          if (fl_rd_data[w].valid) begin
+          if (entry_in_use(fl_rd_data[w])) begin
             if (flush_seen.exists({flush_expected.parity, fl_rd_data[w].key})) begin
               fail($sformatf(
                    "key %h found twice in parity %0d", fl_rd_data[w].key, flush_expected.parity));
@@ -1007,6 +1182,7 @@ module tb_counter_bank_env
     flush_owns = 2'b00;
     @(negedge i_clk);
     release_pulse = 2'b00;
+    directed_cases();
 
     // Windows alternate parity; the closed one is flushed while the other takes traffic
     for (int unsigned window = 0; window < WINDOWS; window++) begin
