@@ -263,20 +263,42 @@ Flush scanner (``gtw_flush_scanner``)
 After reset the scanner drives ``o_fl_init`` for every bucket once and then
 raises ``o_init_done``, which stays high until the next reset.
 
-A scan command reads one bucket per cycle, rotating across banks and
-sub-tables, with ``o_fl_clear`` in the same cycle. A read is issued only when
-the output FIFO has room for ``WAYS`` entries for it and for every read still
-in flight. Entries in use leave as result records. After the last bucket, the
-scanner sends the window-end record with the result count and the sum of
-``i_spill_events`` of the parity, and pulses ``o_done`` once the record has
-been accepted. A table whose live counts are all zero is not read. A command
-with ``i_scan`` low sends only the window-end record. ``o_active`` is high
-from the cycle after the command until the cycle after ``o_done``.
+A scan command reads one bucket per cycle, banks fastest, then sub-tables,
+then buckets, with ``o_fl_clear`` in the same cycle. Entries in use leave as
+result records in the order of the reads, lowest way first within a bucket.
+After the last bucket, the scanner sends the window-end record with the
+result count and the sum of ``i_spill_events`` of the parity, and pulses
+``o_done`` once the record has been accepted. A table whose live counts are
+all zero is not read. A command with ``i_scan`` low sends only the window-end
+record. ``o_active`` is high from the cycle after the command until the cycle
+after ``o_done``.
 
-The scanner buffers whole buckets in three slots (``FLUSH_FIFO_DEPTH /
-WAYS``, at most three), and every read reserves one slot. Three is the
-smallest number that keeps one read per cycle when every bucket holds exactly
-one entry. The output record is formed from the slot registers.
+The scanner finds the ways in use as a bucket returns, and registers the
+bucket with its in-use mask and count. In the next cycle it compacts the
+entries in use into an entry FIFO of ``FLUSH_FIFO_DEPTH`` entries (32 at full
+size), and the output record is formed from the FIFO head. A bucket therefore
+takes only as many FIFO entries and output cycles as it holds keys, and an
+empty bucket takes none. An entry reaches the FIFO head three cycles after
+its read. The in-use check and the compaction are in separate stages.
+
+The FIFO is built as ``WAYS`` columns of ``FLUSH_FIFO_DEPTH / WAYS`` rows,
+and FIFO position ``p`` is placed in column ``p % WAYS``. The entries of one
+bucket take consecutive positions, so each column receives at most one of
+them, chosen by the rank of each way among the ways in use. Each column is
+its own array, which keeps every flop array below the synthesis memory limit.
+``FLUSH_FIFO_DEPTH`` must be a nonzero multiple of ``WAYS``.
+
+A read is issued only when ``fill + staged + WAYS * (returning + 1)`` is at
+most ``FLUSH_FIFO_DEPTH``. Here ``fill`` is the FIFO occupancy, ``staged`` the
+number of entries in use in the registered bucket, and ``returning`` is 1
+while a read's data is on the flush port. The returning bucket is counted as
+full because its count is known only once it is registered. A result leaving
+in the same cycle is not credited, to keep ``i_rec_ready`` out of the read
+enable. Every bucket that is read therefore finds room in the FIFO.
+
+With the output always ready, a depth of 24 ran over the flush-duration limit
+of the interface specification at 1,792 uniformly hashed keys in the unit
+test, so 32 is the smallest multiple of eight that meets it.
 
 Side ring (``gtw_side_ring``)
 -----------------------------

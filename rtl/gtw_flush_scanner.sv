@@ -36,13 +36,13 @@ module gtw_flush_scanner
     output logic                                                    o_cnt_results
 );
 
-  // Buffer whole buckets, at most FLUSH_FIFO_DEPTH entries. A read holds its slot for three
-  // cycles (issue, return, hand-off), so three slots keep one read per cycle going and more
-  // would only add flops.
-  localparam int unsigned SLOT_LIMIT = FLUSH_FIFO_DEPTH / WAYS;
-  localparam int unsigned SLOTS = (SLOT_LIMIT < 3) ? SLOT_LIMIT : 3;
-  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int unsigned CREDIT_W = $clog2(SLOTS + 1);
+  // Buffer entries in WAYS columns of ROWS rows, position p in column p % WAYS and row p / WAYS.
+  // Each column is its own small array, so no flop array crosses the synthesis memory limit.
+  localparam int unsigned ROWS = FLUSH_FIFO_DEPTH / WAYS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned COLUMN_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam int unsigned WAY_COUNT_W = $clog2(WAYS + 1);
+  localparam int unsigned FILL_W = $clog2(FLUSH_FIFO_DEPTH + 1);
   localparam int unsigned BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
   localparam int unsigned BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1;
   localparam int unsigned RESULT_W = 32;
@@ -55,56 +55,53 @@ module gtw_flush_scanner
     ST_END
   } state_e;
 
-  typedef struct packed {
-    logic [KEY_W-1:0]   key;
-    logic [COUNT_W-1:0] impressions;
-    logic [COUNT_W-1:0] clicks;
-    logic [COST_W-1:0]  cost;
-  } result_t;
-
   // Control state
-  state_e                         state_r;
-  state_e                         state_nxt;
-  logic                           init_done_r;
-  logic            [  BANK_W-1:0] bank_r;
-  logic                           sub_r;
-  logic            [BUCKET_W-1:0] bucket_r;
-  logic                           inflight_r;
-  logic            [CREDIT_W-1:0] credits_r;
-  logic            [  SLOT_W-1:0] slot_wr_r;
-  logic            [  SLOT_W-1:0] slot_rd_r;
-  logic            [    WAYS-1:0] slot_mask_r       [SLOTS];
-  logic            [RESULT_W-1:0] results_r;
-  logic                           parity_r;
-  logic                           scan_r;
+  state_e                            state_r;
+  state_e                            state_nxt;
+  logic                              init_done_r;
+  logic            [     BANK_W-1:0] bank_r;
+  logic                              sub_r;
+  logic            [   BUCKET_W-1:0] bucket_r;
+  logic                              inflight_r;
+  logic            [       WAYS-1:0] stage_mask_r;
+  logic            [WAY_COUNT_W-1:0] stage_count_r;
+  logic            [     FILL_W-1:0] fill_r;
+  logic            [   COLUMN_W-1:0] wr_column_r;
+  logic            [      ROW_W-1:0] wr_row_r;
+  logic            [   COLUMN_W-1:0] rd_column_r;
+  logic            [      ROW_W-1:0] rd_row_r;
+  logic            [   RESULT_W-1:0] results_r;
+  logic                              parity_r;
+  logic                              scan_r;
 
   // Command and data state
-  logic            [WINDOW_W-1:0] window_r;
-  logic            [  TIME_W-1:0] window_start_r;
-  logic            [        31:0] windows_covered_r;
-  logic            [        31:0] spill_sum_r;
-  result_t         [    WAYS-1:0] slot_data_r       [SLOTS];
+  logic            [   WINDOW_W-1:0] window_r;
+  logic            [     TIME_W-1:0] window_start_r;
+  logic            [           31:0] windows_covered_r;
+  logic            [           31:0] spill_sum_r;
+  table_entry_t    [       WAYS-1:0] stage_data_r;
 
   // Datapath
-  logic                           start;
-  logic                           table_live;
-  logic                           last_read;
-  logic                           issue;
-  table_entry_t    [    WAYS-1:0] return_bucket;
-  logic            [    WAYS-1:0] return_mask;
-  logic                           capture;
-  logic                           return_empty;
-  logic            [    WAYS-1:0] head_mask;
-  logic            [    WAYS-1:0] head_pick;
-  result_t         [    WAYS-1:0] head_slot;
-  logic                           head_valid;
-  logic                           head_last;
-  result_t                        head_entry;
-  logic                           result_taken;
-  logic                           drained;
-  logic            [        31:0] spill_sum;
-  out_record_t                    result_rec;
-  out_window_end_t                end_rec;
+  logic                              start;
+  logic                              table_live;
+  logic                              last_read;
+  logic                              room;
+  logic                              issue;
+  table_entry_t    [       WAYS-1:0] return_bucket;
+  logic            [       WAYS-1:0] return_mask;
+  logic            [WAY_COUNT_W-1:0] return_count;
+  logic            [   COLUMN_W-1:0] stage_rank        [WAYS];
+  int unsigned                       wr_column_sum;
+  logic            [      ROW_W-1:0] wr_row_next;
+  logic            [      ROW_W-1:0] rd_row_next;
+  table_entry_t    [       WAYS-1:0] column_head;
+  table_entry_t                      head_entry;
+  logic                              head_valid;
+  logic                              result_taken;
+  logic                              drained;
+  logic            [           31:0] spill_sum;
+  out_record_t                       result_rec;
+  out_window_end_t                   end_rec;
 
   // Take a command only when idle
   assign start = i_start && (state_r == ST_IDLE);
@@ -116,8 +113,11 @@ module gtw_flush_scanner
     end
   end
 
-  // Issue one bucket read per cycle while a slot is free
-  assign issue = (state_r == ST_SCAN) && (credits_r != '0);
+  // Read only while the FIFO has room for everything in flight and one full bucket more. The
+  // returning bucket counts as full because its count is not registered yet. A result leaving in
+  // this cycle is not credited, which keeps i_rec_ready out of the read enable.
+  assign room = 32'(fill_r) + 32'(stage_count_r) + WAYS * (32'(inflight_r) + 1) <= FLUSH_FIFO_DEPTH;
+  assign issue = (state_r == ST_SCAN) && room;
   assign last_read = (32'(bank_r) == NUM_BANKS - 1) && sub_r && (32'(bucket_r) == BUCKETS - 1);
 
   always_comb begin
@@ -136,7 +136,7 @@ module gtw_flush_scanner
     o_fl_bucket[BUCKET_W-1:0] = bucket_r;
   end
 
-  // Pick the returning bank
+  // Pick the returning bank and find its ways in use
   always_comb begin
     return_bucket = '0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
@@ -144,38 +144,130 @@ module gtw_flush_scanner
         return_bucket |= i_fl_rd_data[b];
       end
     end
+    return_count = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
       return_mask[w] = entry_in_use(return_bucket[w]);
+      if (return_mask[w]) begin
+        return_count += 1'b1;
+      end
     end
   end
 
-  // Park buckets with live entries, release the credit of empty ones at once
-  assign capture = inflight_r && (return_mask != '0);
-  assign return_empty = inflight_r && (return_mask == '0);
+  // Stage the returned bucket ahead of compaction
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_mask_r  <= '0;
+      stage_count_r <= '0;
+    end else begin
+      stage_mask_r  <= return_mask;
+      stage_count_r <= return_count;
+    end
+  end
 
-  // Serialize the oldest slot, lowest way first
+  always_ff @(posedge i_clk) begin
+    if (inflight_r) begin
+      stage_data_r <= return_bucket;
+    end
+  end
+
+  // Rank each staged way among the ways in use, lowest way first
   always_comb begin
-    head_mask = '0;
-    head_slot = '0;
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (32'(slot_rd_r) == s) begin
-        head_mask |= slot_mask_r[s];
-        head_slot |= slot_data_r[s];
-      end
-    end
-    head_pick  = head_mask & (~head_mask + 1'b1);
-    head_valid = (head_mask != '0);
-    head_last  = ((head_mask & ~head_pick) == '0);
-    head_entry = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (head_pick[w]) begin
-        head_entry |= head_slot[w];
+      stage_rank[w] = '0;
+      for (int unsigned v = 0; v < w; v++) begin
+        if (stage_mask_r[v]) begin
+          stage_rank[w] += 1'b1;
+        end
       end
     end
   end
 
+  // Write into each column the staged entry whose rank lands on it
+  for (genvar c = 0; c < WAYS; c++) begin : g_column
+    table_entry_t                entries_r [ROWS];
+    logic         [COLUMN_W-1:0] offset;
+    logic         [   ROW_W-1:0] row;
+    logic                        write;
+    table_entry_t                column_in;
+
+    always_comb begin
+      if (32'(wr_column_r) <= c) begin
+        offset = COLUMN_W'(c - 32'(wr_column_r));
+        row    = wr_row_r;
+      end else begin
+        offset = COLUMN_W'(c + WAYS - 32'(wr_column_r));
+        row    = wr_row_next;
+      end
+      write = (32'(offset) < 32'(stage_count_r));
+      column_in = '0;
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (stage_mask_r[w] && (stage_rank[w] == offset)) begin
+          column_in |= stage_data_r[w];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write) begin
+        entries_r[row] <= column_in;
+      end
+    end
+
+    // Select the head row by compare, since ROWS need not be a power of two
+    always_comb begin
+      column_head[c] = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (32'(rd_row_r) == r) begin
+          column_head[c] = entries_r[r];
+        end
+      end
+    end
+  end
+
+  // Move the FIFO pointers and fill
+  assign wr_column_sum = 32'(wr_column_r) + 32'(stage_count_r);
+  assign wr_row_next   = (32'(wr_row_r) == ROWS - 1) ? '0 : wr_row_r + 1'b1;
+  assign rd_row_next   = (32'(rd_row_r) == ROWS - 1) ? '0 : rd_row_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+      wr_column_r <= '0;
+      wr_row_r <= '0;
+      rd_column_r <= '0;
+      rd_row_r <= '0;
+    end else begin
+      fill_r <= FILL_W'(32'(fill_r) + 32'(stage_count_r) - 32'(result_taken));
+      if (wr_column_sum >= WAYS) begin
+        wr_column_r <= COLUMN_W'(wr_column_sum - WAYS);
+        wr_row_r <= wr_row_next;
+      end else begin
+        wr_column_r <= COLUMN_W'(wr_column_sum);
+      end
+      if (result_taken) begin
+        if (32'(rd_column_r) == WAYS - 1) begin
+          rd_column_r <= '0;
+          rd_row_r <= rd_row_next;
+        end else begin
+          rd_column_r <= rd_column_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Present the FIFO head
+  always_comb begin
+    head_entry = '0;
+    for (int unsigned c = 0; c < WAYS; c++) begin
+      if (32'(rd_column_r) == c) begin
+        head_entry = column_head[c];
+      end
+    end
+  end
+
+  assign head_valid = (fill_r != '0);
   assign result_taken = head_valid && i_rec_ready;
-  assign drained = (state_r == ST_DRAIN) && !inflight_r && !head_valid;
+  assign drained = (state_r == ST_DRAIN) && !inflight_r && (stage_count_r == '0) && !head_valid;
 
   // Sequence the scanner
   always_comb begin
@@ -247,48 +339,12 @@ module gtw_flush_scanner
     end
   end
 
-  // Track credits, one whole slot per read in flight
+  // Mark the read whose data returns next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= 1'b0;
-      credits_r  <= CREDIT_W'(SLOTS);
     end else begin
       inflight_r <= issue;
-      credits_r <= credits_r - CREDIT_W'(issue) + CREDIT_W'(return_empty)
-          + CREDIT_W'(result_taken && head_last);
-    end
-  end
-
-  // Move slot pointers and masks
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_wr_r <= '0;
-      slot_rd_r <= '0;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        slot_mask_r[s] <= '0;
-      end
-    end else begin
-      if (capture) begin
-        slot_mask_r[slot_wr_r] <= return_mask;
-        slot_wr_r <= (32'(slot_wr_r) == SLOTS - 1) ? '0 : slot_wr_r + 1'b1;
-      end
-      if (result_taken) begin
-        slot_mask_r[slot_rd_r] <= head_mask & ~head_pick;
-        if (head_last) begin
-          slot_rd_r <= (32'(slot_rd_r) == SLOTS - 1) ? '0 : slot_rd_r + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      for (int unsigned w = 0; w < WAYS; w++) begin
-        slot_data_r[slot_wr_r][w].key <= return_bucket[w].key;
-        slot_data_r[slot_wr_r][w].impressions <= return_bucket[w].impressions;
-        slot_data_r[slot_wr_r][w].clicks <= return_bucket[w].clicks;
-        slot_data_r[slot_wr_r][w].cost <= return_bucket[w].cost;
-      end
     end
   end
 
@@ -368,28 +424,49 @@ module gtw_flush_scanner
   assign o_active = (state_r == ST_SCAN) || (state_r == ST_DRAIN) || (state_r == ST_END);
 
 `ifndef SYNTHESIS
-  logic [CREDIT_W+1:0] slots_used;
+  logic [31:0] returned_entries;
+  int unsigned wr_position;
+  int unsigned rd_position;
 
-  always_comb begin
-    slots_used = '0;
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      slots_used += (CREDIT_W + 2)'(slot_mask_r[s] != '0);
+  assign wr_position = 32'(wr_row_r) * WAYS + 32'(wr_column_r);
+  assign rd_position = 32'(rd_row_r) * WAYS + 32'(rd_column_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      returned_entries <= '0;
+    end else begin
+      returned_entries <= returned_entries + 32'(return_count);
     end
   end
 
   initial begin
-    if (SLOTS == 0) begin
-      $error("flush buffer must hold at least one bucket");
+    if ((FLUSH_FIFO_DEPTH < WAYS) || (FLUSH_FIFO_DEPTH % WAYS != 0)) begin
+      $error("flush FIFO depth must be a nonzero multiple of WAYS");
     end
   end
 
-  a_credits_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(credits_r) <= SLOTS);
-  a_credits_balance :
+  a_fill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= FLUSH_FIFO_DEPTH);
+  a_room_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(credits_r) + 32'(inflight_r) + 32'(slots_used) == SLOTS);
-  a_issue_has_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (credits_r != '0));
+      32'(fill_r) + 32'(stage_count_r) + WAYS * 32'(inflight_r) <= FLUSH_FIFO_DEPTH);
+  a_write_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(fill_r) + 32'(stage_count_r) - 32'(result_taken) <= FLUSH_FIFO_DEPTH);
+  a_pointers_match_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_position + FLUSH_FIFO_DEPTH - rd_position) % FLUSH_FIFO_DEPTH
+      == 32'(fill_r) % FLUSH_FIFO_DEPTH);
+  // verilog_format: off
+  a_stage_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(stage_count_r) == $countones(stage_mask_r));
+  // verilog_format: on
+  a_head_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> entry_in_use(head_entry));
+  a_every_entry_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_END) |-> (results_r == returned_entries));
   a_return_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fl_rd_valid != '0) == inflight_r);
   a_return_one_bank :
@@ -398,7 +475,11 @@ module gtw_flush_scanner
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_fl_rd_en));
   a_no_result_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_END) |-> (!head_valid && !inflight_r && (slots_used == '0)));
+      (state_r == ST_END) |-> (!head_valid && !inflight_r && (stage_count_r == '0)));
+  a_empty_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == ST_INIT) || (state_r == ST_IDLE))
+      |-> (!head_valid && !inflight_r && (stage_count_r == '0)));
   a_no_read_outside_scan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fl_rd_en != '0) |-> (state_r == ST_SCAN));
   // The formatter splits system calls inside properties, so it skips this one.

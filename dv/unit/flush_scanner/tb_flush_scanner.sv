@@ -16,6 +16,9 @@ module tb_flush_scanner;
   localparam int unsigned MAX_ERRORS = 20;
   // Pipeline fill and the window-end hand-off on top of one cycle per read or result
   localparam int unsigned RATE_SLACK = 16;
+  // Flush-duration allowance over max(reads, ceil(8K/7)) with the output always ready
+  localparam int unsigned DURATION_SLACK = 64;
+  localparam int unsigned DURATION_KEYS[6] = '{500, 1000, 1500, 1792, 2048, TABLE_SIZE};
 
   logic                                                    clk;
   logic                                                    rst_n;
@@ -83,6 +86,7 @@ module tb_flush_scanner;
 
   // Reference state of the running command
   table_entry_t expected[logic [KEY_W-1:0]];
+  logic [KEY_W-1:0] expected_order[$];
   out_window_end_t expected_end;
   bit cmd_open;
   bit cmd_scans;
@@ -105,6 +109,8 @@ module tb_flush_scanner;
   int unsigned done_count;
   int unsigned total_results;
   int unsigned commands_done;
+  bit timing;
+  int unsigned cmd_elapsed;
 
   function automatic void fail(input string msg);
     errors++;
@@ -113,6 +119,11 @@ module tb_flush_scanner;
       $display("TEST FAILED");
       $finish;
     end
+  endfunction
+
+  // A way is free when it holds neither an impression nor a click
+  function automatic bit way_used(input table_entry_t entry);
+    return (entry.impressions != '0) || (entry.clicks != '0);
   endfunction
 
   // Clock and watchdog
@@ -158,7 +169,7 @@ module tb_flush_scanner;
           fail($sformatf("bank %0d sub %0d bucket %0d read twice", b, fl_sub, fl_bucket));
         end
         for (int w = 0; w < WAYS; w++) begin
-          outstanding += 32'(mem[b][fl_parity][fl_sub][fl_bucket][w].valid);
+          outstanding += 32'(way_used(mem[b][fl_parity][fl_sub][fl_bucket][w]));
         end
         if (outstanding > peak_outstanding) begin
           peak_outstanding = outstanding;
@@ -170,7 +181,7 @@ module tb_flush_scanner;
     end
   endtask
 
-  // Bank model: one-cycle read, clear and init take effect after the read
+  // Bank model: one-cycle read, clear and init zero the word after the read
   always @(posedge clk) begin
     if (rst_n) begin
       check_reads();
@@ -188,7 +199,7 @@ module tb_flush_scanner;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (fl_clear[b]) begin
         for (int w = 0; w < WAYS; w++) begin
-          mem[b][fl_parity][fl_sub][fl_bucket][w].valid = 1'b0;
+          mem[b][fl_parity][fl_sub][fl_bucket][w] = '0;
         end
       end
     end
@@ -197,7 +208,7 @@ module tb_flush_scanner;
         for (int p = 0; p < 2; p++) begin
           for (int s = 0; s < 2; s++) begin
             for (int w = 0; w < WAYS; w++) begin
-              mem[b][p][s][fl_bucket][w].valid = 1'b0;
+              mem[b][p][s][fl_bucket][w] = '0;
             end
           end
         end
@@ -225,7 +236,20 @@ module tb_flush_scanner;
       in_init = 1'b1;
       init_count = 0;
       prev_hold = 1'b0;
+      timing = 1'b0;
     end else begin
+      // Time the command from the edge that takes it to the edge of o_done
+      if (timing) begin
+        cmd_elapsed++;
+      end
+      if (start && cmd_open && !timing) begin
+        timing = 1'b1;
+        cmd_elapsed = 0;
+      end
+      if (done) begin
+        timing = 1'b0;
+      end
+
       if (in_init) begin
         if (!fl_init || (32'(fl_bucket) != init_count)) begin
           fail($sformatf("init step %0d: init %0b bucket %0d", init_count, fl_init, fl_bucket));
@@ -289,6 +313,15 @@ module tb_flush_scanner;
         fail($sformatf("unexpected or repeated key %08h", rec.key));
         return;
       end
+      if ((expected_order.size() == 0) || (expected_order[0] != rec.key)) begin
+        fail($sformatf("key %08h out of scan order", rec.key));
+      end
+      foreach (expected_order[i]) begin
+        if (expected_order[i] == rec.key) begin
+          expected_order.delete(i);
+          break;
+        end
+      end
       entry = expected[rec.key];
       expected.delete(rec.key);
       cmd_results++;
@@ -350,58 +383,120 @@ module tb_flush_scanner;
     end
   endtask
 
+  // Make an entry in use, some with only impressions or only clicks
   function automatic table_entry_t random_entry(input logic [KEY_W-1:0] key, input int sat_one_in);
     table_entry_t entry;
-    entry.valid = 1'b1;
+    int unsigned  mix;
     entry.key = key;
     entry.impressions = ($urandom_range(sat_one_in - 1) == 0) ? '1 : $urandom();
     entry.clicks = ($urandom_range(sat_one_in - 1) == 0) ? '1 : $urandom();
     entry.cost = ($urandom_range(sat_one_in - 1) == 0) ? '1 : COST_W'({$urandom(), $urandom()});
+    mix = $urandom_range(7);
+    if (mix == 0) begin
+      entry.impressions = '0;
+      entry.clicks = (entry.clicks == '0) ? 1 : entry.clicks;
+    end else if (mix == 1) begin
+      entry.clicks = '0;
+      entry.impressions = (entry.impressions == '0) ? 1 : entry.impressions;
+    end else if (!way_used(entry)) begin
+      entry.impressions = 1;
+    end
     return entry;
   endfunction
 
-  // Fill one parity with unique keys, either at random places or one per bucket
-  task automatic fill_parity(input bit p, input int unsigned count, input bit one_per_bucket);
-    bit used_key[logic [KEY_W-1:0]];
-    int unsigned placed;
+  // Make a free way, whose key and cost are left as noise
+  function automatic table_entry_t free_entry();
+    table_entry_t entry;
+    entry = random_entry($urandom(), 16);
+    entry.impressions = '0;
+    entry.clicks = '0;
+    return entry;
+  endfunction
+
+  function automatic int unsigned bucket_fill(input bit p, input int b, input int s, input int k);
+    int unsigned n;
+    n = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      n += 32'(way_used(mem[b][p][s][k][w]));
+    end
+    return n;
+  endfunction
+
+  // Put an entry with a fresh key into a random free way of one bucket
+  task automatic place_key(input bit p, input int b, input int s, input int k,
+                           ref bit used_key[logic [KEY_W-1:0]]);
+    logic [KEY_W-1:0] key;
+    int w;
+    forever begin
+      key = $urandom();
+      if (!used_key.exists(key)) begin
+        break;
+      end
+    end
+    forever begin
+      w = $urandom_range(WAYS - 1);
+      if (!way_used(mem[b][p][s][k][w])) begin
+        break;
+      end
+    end
+    used_key[key] = 1'b1;
+    mem[b][p][s][k][w] = random_entry(key, 8);
+  endtask
+
+  task automatic clear_parity(input bit p);
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int s = 0; s < 2; s++) begin
         for (int k = 0; k < BUCKETS; k++) begin
           for (int w = 0; w < WAYS; w++) begin
-            mem[b][p][s][k][w] = random_entry($urandom(), 16);
-            mem[b][p][s][k][w].valid = 1'b0;
+            mem[b][p][s][k][w] = free_entry();
           end
         end
       end
     end
+  endtask
+
+  // Fill one parity with unique keys, in buckets drawn uniformly or one per bucket
+  task automatic fill_parity(input bit p, input int unsigned count, input bit one_per_bucket);
+    bit used_key[logic [KEY_W-1:0]];
+    clear_parity(p);
     if (count > (one_per_bucket ? SCAN_READS : TABLE_SIZE)) begin
       count = one_per_bucket ? SCAN_READS : TABLE_SIZE;
     end
-    placed = 0;
-    while (placed < count) begin
-      logic [KEY_W-1:0] key;
-      int b, s, k, w;
-      key = $urandom();
-      if (used_key.exists(key)) begin
-        continue;
-      end
+    for (int unsigned placed = 0; placed < count; placed++) begin
+      int b, s, k;
       if (one_per_bucket) begin
         b = placed % NUM_BANKS;
         s = (placed / NUM_BANKS) % 2;
         k = (placed / (2 * NUM_BANKS)) % BUCKETS;
-        w = $urandom_range(WAYS - 1);
       end else begin
-        b = $urandom_range(NUM_BANKS - 1);
-        s = $urandom_range(1);
-        k = $urandom_range(BUCKETS - 1);
-        w = $urandom_range(WAYS - 1);
-        if (mem[b][p][s][k][w].valid) begin
-          continue;
+        forever begin
+          b = $urandom_range(NUM_BANKS - 1);
+          s = $urandom_range(1);
+          k = $urandom_range(BUCKETS - 1);
+          if (bucket_fill(p, b, s, k) < WAYS) begin
+            break;
+          end
         end
       end
-      used_key[key] = 1'b1;
-      mem[b][p][s][k][w] = random_entry(key, 8);
-      placed++;
+      place_key(p, b, s, k, used_key);
+    end
+  endtask
+
+  // Fill buckets in read order with a repeating pattern of entry counts
+  task automatic fill_pattern(input bit p, input int unsigned pattern[$],
+                              output int unsigned count);
+    bit used_key[logic [KEY_W-1:0]];
+    clear_parity(p);
+    count = 0;
+    for (int unsigned n = 0; n < SCAN_READS; n++) begin
+      int b, s, k;
+      b = n % NUM_BANKS;
+      s = (n / NUM_BANKS) % 2;
+      k = n / (2 * NUM_BANKS);
+      repeat (pattern[n%pattern.size()]) begin
+        place_key(p, b, s, k, used_key);
+        count++;
+      end
     end
   endtask
 
@@ -413,7 +508,7 @@ module tb_flush_scanner;
         for (int s = 0; s < 2; s++) begin
           for (int k = 0; k < BUCKETS; k++) begin
             for (int w = 0; w < WAYS; w++) begin
-              n += 32'(mem[b][p][s][k][w].valid);
+              n += 32'(way_used(mem[b][p][s][k][w]));
             end
           end
         end
@@ -434,15 +529,18 @@ module tb_flush_scanner;
       end
     end
     expected.delete();
+    expected_order.delete();
     snapshot = mem;
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    // Expect banks fastest, then sub-tables, then buckets, lowest way first
+    for (int k = 0; k < BUCKETS; k++) begin
       for (int s = 0; s < 2; s++) begin
-        for (int k = 0; k < BUCKETS; k++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
           read_count[b][s][k] = 0;
           if (do_scan && live) begin
             for (int w = 0; w < WAYS; w++) begin
-              if (mem[b][p][s][k][w].valid) begin
+              if (way_used(mem[b][p][s][k][w])) begin
                 expected[mem[b][p][s][k][w].key] = mem[b][p][s][k][w];
+                expected_order.push_back(mem[b][p][s][k][w].key);
               end
             end
           end
@@ -483,9 +581,10 @@ module tb_flush_scanner;
     while (!end_seen && (cycle - begin_cycle < COMMAND_LIMIT)) begin
       @(negedge clk);
     end
-    cycles = cycle - begin_cycle;
+    cycles = cmd_elapsed;
     if (!end_seen) begin
       fail("command did not finish");
+      cycles = cycle - begin_cycle;
     end
     cmd_open = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -496,7 +595,7 @@ module tb_flush_scanner;
                  "bank %0d sub %0d bucket %0d read %0d times", b, s, k, read_count[b][s][k]));
           end
           for (int w = 0; w < WAYS; w++) begin
-            if (cmd_scans && mem[b][cmd_parity][s][k][w].valid) begin
+            if (cmd_scans && way_used(mem[b][cmd_parity][s][k][w])) begin
               fail($sformatf("bank %0d sub %0d bucket %0d way %0d not cleared", b, s, k, w));
             end
             if (!cmd_scans && mem[b][cmd_parity][s][k][w] != snapshot[b][cmd_parity][s][k][w]) begin
@@ -518,6 +617,25 @@ module tb_flush_scanner;
     start_command(p, do_scan);
     finish_command(cycles);
     $display("[%0d] %s: parity %0d, %0d results, %0d cycles", cycle, name, p, cmd_results, cycles);
+  endtask
+
+  // Fail a flush that overruns max(reads, ceil(8K/7)) + 64 cycles. SCAN_READS stands for the 2,048
+  // bucket reads of the full size, so a smaller build scales with it.
+  task automatic check_duration(input string name, input int unsigned keys,
+                                input int unsigned cycles);
+    int unsigned limit;
+    limit = (8 * keys + 6) / 7;
+    if (limit < SCAN_READS) begin
+      limit = SCAN_READS;
+    end
+    limit += DURATION_SLACK;
+    $display("MEASURED flush_cycles_%s=%0d keys=%0d limit=%0d", name, cycles, keys, limit);
+    if (cmd_results != keys) begin
+      fail($sformatf("%s: %0d results for %0d keys", name, cmd_results, keys));
+    end
+    if (cycles > limit) begin
+      fail($sformatf("%s: flush took %0d cycles, limit %0d", name, cycles, limit));
+    end
   endtask
 
   task automatic apply_reset(input int unsigned cycles);
@@ -544,9 +662,9 @@ module tb_flush_scanner;
         for (int s = 0; s < 2; s++) begin
           for (int k = 0; k < BUCKETS; k++) begin
             for (int w = 0; w < WAYS; w++) begin
-              if (mem[b][p][s][k][w].valid) begin
+              if (way_used(mem[b][p][s][k][w])) begin
                 fail($sformatf(
-                     "bank %0d parity %0d sub %0d bucket %0d way %0d left valid by init",
+                     "bank %0d parity %0d sub %0d bucket %0d way %0d left in use by init",
                      b,
                      p,
                      s,
@@ -564,6 +682,7 @@ module tb_flush_scanner;
 
   initial begin
     int unsigned cycles;
+    int unsigned keys;
     int unsigned results_before;
     void'($urandom(SEED));
     errors = 0;
@@ -625,6 +744,27 @@ module tb_flush_scanner;
     if (cycles > TABLE_SIZE * 3 / 4 + RATE_SLACK) begin
       fail($sformatf("%0d results took %0d cycles", TABLE_SIZE * 3 / 4, cycles));
     end
+
+    $display("[%0d] flush duration, output always ready", cycle);
+    ready_pct = 100;
+    foreach (DURATION_KEYS[i]) begin
+      bit p;
+      string name;
+      p = i[0];
+      keys = (DURATION_KEYS[i] < TABLE_SIZE) ? DURATION_KEYS[i] : TABLE_SIZE;
+      name = (keys == TABLE_SIZE) ? "full_table" : $sformatf("k%0d", keys);
+      fill_parity(p, keys, 1'b0);
+      update_live_counts();
+      run_command($sformatf("%0d keys", keys), p, 1'b1, cycles);
+      check_duration(name, keys, cycles);
+    end
+
+    // Alternate a bucket of two entries with two empty ones, which starves the output if reads
+    // wait for room
+    fill_pattern(1'b1, '{2, 0, 0}, keys);
+    update_live_counts();
+    run_command("pattern 2, 0, 0", 1'b1, 1'b1, cycles);
+    check_duration("pattern_200", keys, cycles);
 
     $display("[%0d] full table, random back-pressure", cycle);
     fill_parity(1'b1, TABLE_SIZE, 1'b0);
