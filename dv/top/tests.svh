@@ -8,6 +8,7 @@
 `include "test_watermark.svh"
 `include "test_windows.svh"
 `include "test_modes.svh"
+`include "test_packing.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -38,6 +39,9 @@ task automatic run_named_test(string name);
     "modes": test_modes();
     "enable_refusals": test_enable_refusals();
     "restart_origin": test_restart_origin();
+    "flush_duration": test_flush_duration();
+    "bucket_fill": test_bucket_fill();
+    "zero_cost": test_zero_cost();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
