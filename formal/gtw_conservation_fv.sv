@@ -1,5 +1,9 @@
 // Event conservation at the top level
 
+// A lemma is asserted when the boundaries are proved, and assumed when the total is proved from
+// them.
+`define GTW_LEMMA(expr) if (CHECK_TOTAL) assume (expr); else assert (expr);
+
 module gtw_conservation_fv
   import gtw_pkg::*;
 #(
@@ -31,11 +35,11 @@ module gtw_conservation_fv
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned OCC_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned BALANCE_W = 10;
-  localparam int unsigned QUEUE_BALANCE_W = 6;
   localparam int unsigned SKID_DEPTH = 2;
   localparam logic [1:0] KIND_WATERMARK = 2'd2;
 
   logic                     first_r = 1'b1;
+  logic                     checking;
 
   // Outputs of the block, unused here
   logic [NUM_PORTS-1:0]     s_axis_tready;
@@ -71,6 +75,10 @@ module gtw_conservation_fv
   logic [BALANCE_W-1:0]     popped_r;
   logic [BALANCE_W-1:0]     delivered_r;
   logic [BALANCE_W-1:0]     sunk_r;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0][BALANCE_W-1:0] queue_enqueued_r;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0][BALANCE_W-1:0] queue_popped_r;
+  logic [BALANCE_W-1:0]     queues_enqueued;
+  logic [BALANCE_W-1:0]     queues_popped;
 
   // Events held between the boundaries
   logic [BALANCE_W-1:0]     in_port;
@@ -140,28 +148,7 @@ module gtw_conservation_fv
     end
   end
 
-  // Narrow the inputs for the bounded task, so that it reaches counted events in time: a few
-  // keys and times, well-formed records, and a register port that only writes whole words to
-  // the control and window registers.
-  if (CHECK_TOTAL) begin : g_narrow
-    always_comb begin
-      assume (!i_s_axil_arvalid);
-      assume (i_s_axil_wstrb == 4'hF);
-      assume (i_s_axil_awaddr inside {12'h010, 12'h020, 12'h028, 12'h030});
-      for (int unsigned h = 0; h < 2; h++) begin
-        in_record_t record;
-        record = in_record_t'(i_s_axis_tdata[0][RECORD_W*h+:RECORD_W]);
-        assume ((i_s_axis_tkeep[0][KEEP_HALF_W*h+:KEEP_HALF_W] == '1) ||
-                (i_s_axis_tkeep[0][KEEP_HALF_W*h+:KEEP_HALF_W] == '0));
-        assume (record.version == RECORD_VERSION);
-        assume (record.rec_type inside {REC_TYPE_IMPRESSION, REC_TYPE_CLICK, REC_TYPE_WATERMARK});
-        assume ((record.reserved0 == '0) && (record.reserved1 == '0));
-        assume (record.ad_id < KEY_W'(4));
-        assume (record.time_ms < TIME_W'(64));
-        assume (record.source < SOURCE_W'(2));
-      end
-    end
-  end
+  assign checking = i_rst_n && !first_r;
 
   // Count events at each boundary. Counted, late, early and spilled events are taken from the
   // increments that the registers add up.
@@ -273,15 +260,15 @@ module gtw_conservation_fv
 
     // Classifier stages hold known record kinds
     always_comb begin
-      if (i_rst_n && !first_r) begin
+      if (checking) begin
         if (u_formal.u_top.g_lane[l].u_classifier.s1_valid_r) begin
-          assert (u_formal.u_top.g_lane[l].u_classifier.s1_record_r.kind <= KIND_WATERMARK);
+          `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_record_r.kind <= KIND_WATERMARK)
         end
         if (u_formal.u_top.g_lane[l].u_classifier.s2_valid_r) begin
-          assert (u_formal.u_top.g_lane[l].u_classifier.s2_record_r.kind <= KIND_WATERMARK);
+          `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s2_record_r.kind <= KIND_WATERMARK)
         end
         if (u_formal.u_top.g_lane[l].u_classifier.s3_valid_r) begin
-          assert (u_formal.u_top.g_lane[l].u_classifier.s3_record_r.kind <= KIND_WATERMARK);
+          `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s3_record_r.kind <= KIND_WATERMARK)
         end
       end
     end
@@ -293,8 +280,6 @@ module gtw_conservation_fv
       logic [OCC_W-1:0]           occupancy;
       logic [QUEUE_DEPTH-1:0]     used;
       queue_entry_t               tail;
-      logic [QUEUE_BALANCE_W-1:0] enqueued_r;
-      logic [QUEUE_BALANCE_W-1:0] popped_r;
 
       assign rd_ptr = u_formal.u_top.g_lane[l].u_queues.rd_ptr_r[b];
       assign wr_ptr = u_formal.u_top.g_lane[l].u_queues.wr_ptr_r[b];
@@ -306,16 +291,16 @@ module gtw_conservation_fv
       // Count records in and out of this queue
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          enqueued_r <= '0;
-          popped_r <= '0;
+          queue_enqueued_r[l][b] <= '0;
+          queue_popped_r[l][b] <= '0;
         end else begin
           if (u_formal.u_top.enq_valid[l] && (u_formal.u_top.enq_bank[l] == 1'(b)) &&
               u_formal.u_top.enq_ready[l][b]) begin
-            enqueued_r <= enqueued_r + 1'b1;
+            queue_enqueued_r[l][b] <= queue_enqueued_r[l][b] + 1'b1;
           end
           if (u_formal.u_top.pop[l][b]) begin
-            popped_r <= popped_r + QUEUE_BALANCE_W'(records(u_formal.u_top.head[l][b].impressions,
-                                                            u_formal.u_top.head[l][b].clicks));
+            queue_popped_r[l][b] <= queue_popped_r[l][b] +
+                records(u_formal.u_top.head[l][b].impressions, u_formal.u_top.head[l][b].clicks);
           end
         end
       end
@@ -332,21 +317,21 @@ module gtw_conservation_fv
 
       // Records enqueued equal records popped plus records held, for each queue
       always_comb begin
-        if (i_rst_n && !first_r) begin
-          assert (BALANCE_W'(QUEUE_BALANCE_W'(enqueued_r - popped_r)) == queue_events[l][b]);
+        if (checking) begin
+          `GTW_LEMMA(BALANCE_W'(queue_enqueued_r[l][b] - queue_popped_r[l][b]) == queue_events[l][b])
 
           // Slots in use lie between the pointers, and the tail is the lane's last record
-          assert (occupancy <= OCC_W'(QUEUE_DEPTH));
-          assert (wr_ptr == PTR_W'(rd_ptr + PTR_W'(occupancy)));
+          `GTW_LEMMA(occupancy <= OCC_W'(QUEUE_DEPTH))
+          `GTW_LEMMA(wr_ptr == PTR_W'(rd_ptr + PTR_W'(occupancy)))
           for (int unsigned s = 0; s < QUEUE_DEPTH; s++) begin
-            assert (used[s] == (OCC_W'(PTR_W'(PTR_W'(s) - rd_ptr)) < occupancy));
+            `GTW_LEMMA(used[s] == (OCC_W'(PTR_W'(PTR_W'(s) - rd_ptr)) < occupancy))
           end
           if (u_formal.u_top.g_lane[l].u_queues.prev_valid_r &&
               u_formal.u_top.g_lane[l].u_queues.prev_single_r &&
               (u_formal.u_top.g_lane[l].u_queues.prev_bank_r == 1'(b)) && (occupancy != '0)) begin
-            assert (tail.impressions == u_formal.u_top.g_lane[l].u_queues.prev_counts_r.impressions);
-            assert (tail.clicks == u_formal.u_top.g_lane[l].u_queues.prev_counts_r.clicks);
-            assert (records(tail.impressions, tail.clicks) == BALANCE_W'(1));
+            `GTW_LEMMA(tail.impressions == u_formal.u_top.g_lane[l].u_queues.prev_counts_r.impressions)
+            `GTW_LEMMA(tail.clicks == u_formal.u_top.g_lane[l].u_queues.prev_counts_r.clicks)
+            `GTW_LEMMA(records(tail.impressions, tail.clicks) == BALANCE_W'(1))
           end
         end
       end
@@ -381,13 +366,13 @@ module gtw_conservation_fv
 
     // Every update in stages 3 and 4 is either written or spilled
     always_comb begin
-      if (i_rst_n && !first_r) begin
-        assert (u_formal.u_top.g_bank[b].u_bank.s3_valid_r ==
-                (u_formal.u_top.g_bank[b].u_bank.s3_write_r || u_formal.u_top.g_bank[b].u_bank.s3_spill_r));
-        assert (!(u_formal.u_top.g_bank[b].u_bank.s3_write_r && u_formal.u_top.g_bank[b].u_bank.s3_spill_r));
-        assert (u_formal.u_top.g_bank[b].u_bank.s4_valid_r ==
-                (u_formal.u_top.g_bank[b].u_bank.s4_write_r || u_formal.u_top.g_bank[b].u_bank.s4_spill_r));
-        assert (!(u_formal.u_top.g_bank[b].u_bank.s4_write_r && u_formal.u_top.g_bank[b].u_bank.s4_spill_r));
+      if (checking) begin
+        `GTW_LEMMA(u_formal.u_top.g_bank[b].u_bank.s3_valid_r ==
+                   (u_formal.u_top.g_bank[b].u_bank.s3_write_r || u_formal.u_top.g_bank[b].u_bank.s3_spill_r))
+        `GTW_LEMMA(!(u_formal.u_top.g_bank[b].u_bank.s3_write_r && u_formal.u_top.g_bank[b].u_bank.s3_spill_r))
+        `GTW_LEMMA(u_formal.u_top.g_bank[b].u_bank.s4_valid_r ==
+                   (u_formal.u_top.g_bank[b].u_bank.s4_write_r || u_formal.u_top.g_bank[b].u_bank.s4_spill_r))
+        `GTW_LEMMA(!(u_formal.u_top.g_bank[b].u_bank.s4_write_r && u_formal.u_top.g_bank[b].u_bank.s4_spill_r))
       end
     end
   end
@@ -395,10 +380,14 @@ module gtw_conservation_fv
   always_comb begin
     in_lanes = '0;
     in_queues = '0;
+    queues_enqueued = '0;
+    queues_popped = '0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       in_lanes += lane_events[l];
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         in_queues += queue_events[l][b];
+        queues_enqueued += queue_enqueued_r[l][b];
+        queues_popped += queue_popped_r[l][b];
       end
     end
     in_xbar = '0;
@@ -412,28 +401,31 @@ module gtw_conservation_fv
   // Events in equal events out plus events held, at every boundary. Summed, these give
   // accepted = counted + late + early + spilled + in flight.
   always_comb begin
-    if (i_rst_n && !first_r) begin
-      assert (BALANCE_W'(accepted_r - pushed_r) == in_port);
-      assert (BALANCE_W'(pushed_r - exited_r) == in_lanes);
-      assert (exited_now == enqueued_now + side_now);
-      assert (exited_r == enqueued_r + side_r);
-      assert (BALANCE_W'(popped_r - delivered_r) == in_xbar);
-      assert (BALANCE_W'(delivered_r - sunk_r) == in_banks);
+    if (checking) begin
+      `GTW_LEMMA(BALANCE_W'(accepted_r - pushed_r) == in_port)
+      `GTW_LEMMA(BALANCE_W'(pushed_r - exited_r) == in_lanes)
+      `GTW_LEMMA(exited_now == enqueued_now + side_now)
+      `GTW_LEMMA(exited_r == enqueued_r + side_r)
+      `GTW_LEMMA(BALANCE_W'(popped_r - delivered_r) == in_xbar)
+      `GTW_LEMMA(BALANCE_W'(delivered_r - sunk_r) == in_banks)
+
+      // Tie the counts of the whole block to those of its queues
+      `GTW_LEMMA(enqueued_r == queues_enqueued)
+      `GTW_LEMMA(popped_r == queues_popped)
 
       // The port holds at most its skid buffer and is ready only with room
-      assert (u_formal.u_top.g_port[0].u_port_rx.count_r <= 2'(SKID_DEPTH));
+      `GTW_LEMMA(u_formal.u_top.g_port[0].u_port_rx.count_r <= 2'(SKID_DEPTH))
       if (u_formal.u_top.g_port[0].u_port_rx.tready_r) begin
-        assert (u_formal.u_top.g_port[0].u_port_rx.count_r < 2'(SKID_DEPTH));
+        `GTW_LEMMA(u_formal.u_top.g_port[0].u_port_rx.count_r < 2'(SKID_DEPTH))
       end
-
     end
   end
 
-  // Check the sums over all queues and over the whole block directly. The solver cannot close
-  // these two by induction in the time allowed, so they run only in the bounded task.
+  // Check the sums over all queues and over the whole block, from the lemmas above as they hold in
+  // the same cycle. The lemmas are proved without the sums, so the argument is not circular.
   if (CHECK_TOTAL) begin : g_total
     always_comb begin
-      if (i_rst_n && !first_r) begin
+      if (checking) begin
         assert (BALANCE_W'(enqueued_r - popped_r) == in_queues);
         assert (BALANCE_W'(accepted_r - side_r - sunk_r) ==
                 in_port + in_lanes + in_queues + in_xbar + in_banks);
@@ -443,10 +435,12 @@ module gtw_conservation_fv
 
   // Reach counted and late events
   always_comb begin
-    if (i_rst_n && !first_r) begin
+    if (checking) begin
       cover (u_formal.u_top.cnt_incr[CNT_EVENTS_COUNTED] != '0);
       cover (u_formal.u_top.cnt_incr[CNT_EVENTS_LATE] != '0);
     end
   end
 
 endmodule
+
+`undef GTW_LEMMA
