@@ -11,11 +11,27 @@ TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 
-.PHONY: all ci lint elab test mutants formal coverage synth pnr clean
+# Steps of make ci, in order
+CI_STEPS := lint test elab mutants coverage formal
+
+.PHONY: all ci lint elab test mutants formal coverage synth pnr clean print-tools
 
 all: ci
 
-ci: lint test elab mutants
+# Run every CI step in order, timing each and stopping at the first failure
+ci:
+	@total=0; \
+	for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  echo "ci: $$step"; \
+	  $(MAKE) --no-print-directory $$step; status=$$?; \
+	  seconds=$$(($$(date +%s) - start)); total=$$((total + seconds)); \
+	  if [ $$status -ne 0 ]; then \
+	    echo "ci: $$step FAILED after $$seconds s"; exit 1; \
+	  fi; \
+	  echo "ci: $$step $$seconds s"; \
+	done; \
+	echo "ci: passed $(CI_STEPS) in $$total s"
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -49,13 +65,13 @@ test: | $(BUILD)
 mutants: | $(BUILD)
 	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
 
-# Prove the formal properties at the formal size
+# Prove every formal property at the formal size
 formal: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/formal formal/run_formal.sh
 
-# Measure line and branch coverage of the RTL over every test
+# Measure line, branch and cover point coverage of the RTL over every test
 coverage: | $(BUILD)
-	python3 dv/scripts/coverage.py
+	BUILD_DIR=$(abspath $(BUILD))/coverage python3 dv/scripts/coverage.py
 
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)
@@ -64,6 +80,10 @@ synth: | $(BUILD)
 # Lay out the reduced-size block and check routing, timing, equivalence and the gate-level test
 pnr: | $(BUILD)
 	$(PNR_RUN)
+
+# Print the commands of the team tools that make ci calls
+print-tools:
+	@echo $(sort $(firstword $(SIM)) $(firstword $(SIM_ELAB)) $(firstword $(call ELAB_CMD,top,list)))
 
 clean:
 	rm -rf $(BUILD)

@@ -74,56 +74,160 @@ Corner cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``
 
+Cover points
+------------
+
+The events below are cover properties on the ports of the units and of the
+block (``dv/top/gtw_cover.sv``). They are bound into every top-level test
+through the property list, and ``make coverage`` also binds them into the
+unit tests. ``make coverage`` adds up the hits of each cover point over all
+tests and fails if one of them is never hit. The last column names the tests
+that hit it most.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Event
+     - Tests that hit it
+   * - ``c_force_during_flush``
+     - A force-close request for the current window while the other table
+       drains or flushes
+     - ``top:force_close_flush``, ``unit:window_ctrl``
+   * - ``c_skip_commit``
+     - A skip-ahead committed
+     - ``top:skip_gap``, ``top:skip_race``, ``unit:window_ctrl``
+   * - ``c_skip_abandon``
+     - A skip-ahead abandoned after its freeze, with ingest open
+     - ``top:skip_race``, ``unit:window_ctrl``
+   * - ``c_drain_done``
+     - A drain request completed
+     - ``top:modes``, ``top:reset_modes``, ``unit:window_ctrl``
+   * - ``c_wm_regression``
+     - A watermark lower than its source's stored one
+     - ``top:wm_rounds``, ``unit:wm_tracker``
+   * - ``c_idle_timeout``
+     - A source made inactive by its idle timeout
+     - ``top:wm_timeout``, ``top:idle_stall``, ``unit:wm_tracker``
+   * - ``c_queue_full_stall``
+     - A lane's last stage held because its queue is full
+     - ``top:storm``, ``top:same_bucket``, ``unit:lane_classifier``
+   * - ``c_early_event``
+     - An early event sent to the side ring
+     - ``top:output_backpressure``, ``unit:lane_classifier``
+   * - ``c_queue_combine``
+     - An enqueue added into the tail entry of a queue
+     - ``top:line_rate_zipf``, ``unit:lane_queues``
+   * - ``c_merge_three_lanes``
+     - A crossbar update that merges three lanes
+     - ``top:line_rate_zipf``, ``unit:bank_xbar``
+   * - ``c_merge_four_lanes``
+     - A crossbar update that merges four lanes
+     - ``top:storm``, ``top:cost_saturation``, ``unit:bank_xbar``
+   * - ``c_bucket_back_to_back``
+     - Two updates to the same bucket of one parity in consecutive cycles
+     - ``top:same_bucket``, ``unit:counter_bank``
+   * - ``c_bank_spill``
+     - An update spilled from a bank with both buckets full
+     - ``top:table_overflow``, ``top:spill_flush``, ``unit:counter_bank``
+   * - ``c_spill_correction``
+     - A spill correction record on the output
+     - ``top:table_overflow``, ``top:spill_flush``
+   * - ``c_late_drop_ring_loaded``
+     - A late event dropped while the ring is more than half full
+     - ``unit:side_ring``
+   * - ``c_output_stall_in_flush``
+     - Output TVALID held without TREADY during a flush
+     - ``top:output_backpressure``, ``unit:out_merger``
+   * - ``c_cost_saturated``
+     - A result record with the saturated cost flag
+     - ``top:cost_saturation``
+
+No top-level test drops a late event, so ``c_late_drop_ring_loaded`` is hit
+only by the unit test of the side ring.
+
 Proofs
 ------
 
 ``make formal`` runs SymbiYosys on harnesses of immediate assertions at small
 sizes. The same properties are bound into every top-level test as concurrent
-assertions (``formal/gtw_props.f``).
+assertions (``formal/gtw_props.f``). The induction depth is the number of
+steps of the base case and of the induction step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 35 25
+   :widths: 34 28 18 20
 
    * - Property
      - Harness and size
+     - Task
      - Method
    * - No queue head waits more than 8 cycles, and two backlogged lanes are
        served within 4 records of each other over any interval
      - crossbar at 2 lanes and at 4 lanes, 2 banks
-     - k-induction
+     - ``bank_xbar:lanes2``, ``bank_xbar:lanes4``
+     - k-induction, depth 4 and 10
    * - The effective watermark never decreases except at a restart
      - watermark tracker, 2 lanes, 2 sources
-     - k-induction
+     - ``wm_tracker:prove``
+     - k-induction, depth 2
    * - No close without its cause or while the other table is not open, and
        a table is flushed only after two quiet cycles of its parity
      - window control, window length 1 to 7
-     - k-induction
+     - ``window_ctrl:prove``
+     - k-induction, depth 4
    * - Bank contents equal an abstract map through forwarding, no key in two
        ways, spill exactly when both buckets are full
      - counter bank, 2 buckets of 2 ways, 5 keys
-     - k-induction
+     - ``counter_bank:prove``
+     - k-induction, depth 1
    * - No parity tag in flight and no bank access while the flush owns a
        table
      - whole block at the formal size
-     - k-induction
+     - ``ownership:prove``
+     - k-induction, depth 1
    * - Events are conserved at every boundary: port, lanes, lane exit,
        queues, crossbar and banks
      - whole block at the formal size
-     - k-induction
+     - ``conservation:prove``
+     - k-induction, depth 1
    * - Events offered to the side ring equal events corrected, dropped and
        held
      - side ring, 2 lanes, 2 banks, ring of 2 x 2
-     - k-induction, undecided (see the known issues)
+     - ``side_ring:stages``, ``side_ring:ring``, ``side_ring:output``,
+       ``side_ring:step``, ``side_ring:ghost``, ``side_ring:prove``
+     - k-induction, depth 1
    * - Events accepted equal counted, late, early, spilled and in flight, as
        one sum
-     - whole block at the formal size, 4 keys, times below 64
-     - bounded, depth 24
+     - whole block at the formal size
+     - ``conservation:total``
+     - k-induction, depth 1
 
-The end-to-end sum follows from the six boundary equations, which are each
-proved without a bound. The direct check of the sum is bounded at depth 24,
-and the first event that can be counted appears at step 25, so that bounded
-check reaches late events but no counted one. Deeper runs took over five
-minutes a step.
+Each harness also has a cover task (``bank_xbar:cover_lanes2`` and
+``bank_xbar:cover_lanes4`` for the crossbar, ``cover`` for the others) that
+must reach every cover statement of the harness, at depths from 8 to 30.
+
+Both conservation sums are proved in steps, because one induction over
+many ten-bit sums did not finish in ten minutes. For the side ring, ghost
+counters follow the events held by each part of the unit: the lane stages,
+the spill stages, the ring, the read in flight and the output buffer. The
+``stages``, ``ring`` and ``output`` tasks prove that each part holds what
+entered it less what left it, with the fill and pointer invariants of that
+part, each assuming that the other parts' invariants held in the cycle
+before, which is sound by induction on time. The ``step`` task proves that in
+any one cycle the part counts together change by the events offered less
+those corrected and dropped, ``ghost`` proves from it that the part counts
+add up to the unit's count, and ``prove`` assumes all of these in the same
+cycle and proves that events offered equal events corrected, dropped and
+held. For the end-to-end sum, ``conservation:prove`` proves the six boundary
+equations, the balance of each lane queue and the equations that tie the
+block's queue counts to those of the single queues, and
+``conservation:total`` assumes them in the same cycle and proves the sum
+over the whole block. No step assumes a later one. With a base case of
+depth 1, a fault shows as a failed induction step rather than a trace from
+reset.
+
+``make ci`` runs ``make formal``, every task, four at a time.
 
 ``make mutants`` runs thirty deliberate one-line faults against their tests.

@@ -5,3 +5,4 @@ formal/gtw_counter_bank_props.sv
 formal/gtw_ownership_props.sv
 formal/gtw_conservation_props.sv
 formal/gtw_side_ring_props.sv
+dv/top/gtw_cover.sv

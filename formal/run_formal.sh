@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/formal}
 limit=${PROOF_TIMEOUT:-900}
 only=${PROOFS:-}
+jobs=${PROOF_JOBS:-4}
 mkdir -p "$build"
 cd "$root" || exit 1
 
@@ -37,7 +38,29 @@ method() {
   esac
 }
 
-# Run every task of every proof file
+# Run one task and write its result line
+run_task() {
+  local sby_file=$1 task=$2 name=$3 workdir=$4
+  local start=$SECONDS rc status how
+  # shellcheck disable=SC2046
+  timeout "$limit" sby -f -d "$workdir" "$sby_file" $([ "$task" = default ] || echo "$task") \
+    >"$workdir.log" 2>&1
+  rc=$?
+  status=$(cut -d' ' -f1 "$workdir/status" 2>/dev/null)
+  [ $rc -eq 124 ] && status=TIMEOUT
+  how=$(method "$workdir/config.sby" 2>/dev/null)
+  if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
+    printf '  %-28s pass     %-44s %5d s\n' "$name" "$how" $((SECONDS - start)) >"$workdir.result"
+  else
+    {
+      printf '  %-28s %-8s %-44s %5d s\n' "$name" "${status:-ERROR}" "$how" $((SECONDS - start))
+      grep -E "failed assertion|unreached cover|ERROR" "$workdir/logfile.txt" 2>/dev/null | head -n 5 | sed 's/^/    /'
+    } >"$workdir.result"
+  fi
+}
+
+# Start every task of every proof file, a few at a time
+names=()
 for sby_file in formal/*.sby; do
   base=$(basename "$sby_file" .sby)
   tasks=$(awk '/^\[tasks\]/ { inside = 1; next } /^\[/ { inside = 0 } inside && NF { print $1 }' "$sby_file")
@@ -46,26 +69,33 @@ for sby_file in formal/*.sby; do
     if [ -n "$only" ] && ! grep -qw -- "$name" <<<"$only"; then
       continue
     fi
-    echo "running $name"
     workdir="$build/${base}_$task"
-    start=$SECONDS
-    # shellcheck disable=SC2046
-    timeout "$limit" sby -f -d "$workdir" "$sby_file" $([ "$task" = default ] || echo "$task") \
-      >"$workdir.log" 2>&1
-    rc=$?
-    status=$(cut -d' ' -f1 "$workdir/status" 2>/dev/null)
-    [ $rc -eq 124 ] && status=TIMEOUT
-    how=$(method "$workdir/config.sby" 2>/dev/null)
-    if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
+    rm -f "$workdir.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    echo "running $name"
+    run_task "$sby_file" "$task" "$name" "$workdir" &
+    names+=("$name:$workdir")
+  done
+done
+wait
+
+# Report in task order
+for entry in "${names[@]}"; do
+  workdir=${entry#*:*:}
+  if [ -f "$workdir.result" ]; then
+    cat "$workdir.result"
+    if grep -q " pass " "$workdir.result"; then
       passed=$((passed + 1))
-      printf '  %-28s pass     %-44s %5d s\n' "$name" "$how" $((SECONDS - start))
     else
       failed=$((failed + 1))
-      printf '  %-28s %-8s %-44s %5d s\n' "$name" "${status:-ERROR}" "$how" $((SECONDS - start))
-      grep -E "failed assertion|unreached cover|ERROR" "$workdir/logfile.txt" 2>/dev/null | head -n 5 | sed 's/^/    /'
     fi
-  done
+  else
+    printf '  %-28s no result\n' "${entry%:*}"
+    failed=$((failed + 1))
+  fi
 done
 
 echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $passed -gt 0 ] && [ $failed -eq 0 ]

@@ -73,18 +73,39 @@ back-pressure under uniform keys, with margin for skew.
 
 ## Build and test
 
-You need Verilator, slang, Python 3 with NumPy, and the simulator and
-synthesis tools named in `tools/README.rst`. The test command is:
+You need Verilator, slang, Yosys with its slang front end, SymbiYosys with
+Yices and Bitwuzla, Python 3 with NumPy, and the simulator and synthesis
+tools listed in `tools/`. The test command is:
 
 ```
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on the full-size and formal-size
-builds), `make test` (unit and top-level tests on fixed seeds, from random
-initial state, with assertions on) and `make elab` (a structural check of the
-elaborated design for latches, loops and undriven or multiply driven nets).
-`.ci/run` installs what is missing and calls it. Logs go to `build/`.
+It runs the steps below in order, prints the wall time of each, stops at the
+first failure and ends with one summary line. The times are from one run on
+8 cores that other jobs were sharing, 24 minutes in all.
+
+| Step | What it checks | Time |
+|---|---|---|
+| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds | 7 s |
+| `make test` | unit and top-level tests on fixed seeds, from random initial state, with the proved properties as assertions and the cover points bound | 145 s |
+| `make elab` | the elaborated design for latches, loops and undriven or multiply driven nets | under 1 s |
+| `make mutants` | that every one of the thirty deliberate faults of the mutant table fails its test | 22 s |
+| `make coverage` | at least 90% of the RTL's lines and branches over the unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 812 s |
+| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | FORMAL_TIME |
+
+`.ci/run` installs whatever open tool is missing, from Debian's packages with
+`apt-get`, and NumPy through `pip` when `python3` is not the system Python,
+and then runs `make ci`. A tool that it cannot install stops it with one line
+that names the tool. Logs go to `build/`, or to the folder given with
+`BUILD=`.
+
+These targets run outside CI, as release checks:
+
+- `make synth` synthesizes the full-size design and checks the area and
+  timing targets.
+- `make pnr` lays out the reduced-size block and checks routing, timing,
+  equivalence and the gate-level test.
 
 Tool-specific commands live in `tools/`, which also says which tool runs each
 step. Known issues are listed in `doc/known_issues.rst`.
