@@ -63,7 +63,7 @@ test: | $(BUILD)
 
 # Run the deliberate test bugs of the mutant table against their tests
 mutants: | $(BUILD)
-	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
+	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
 
 # Prove every formal property at the formal size
 formal: | $(BUILD)

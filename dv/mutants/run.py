@@ -13,7 +13,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
-BUILD = ROOT / "build" / "mutants"
+BUILD = pathlib.Path(os.environ.get("BUILD_DIR", ROOT / "build" / "mutants"))
 TIMEOUT_S = 600
 
 

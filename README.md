@@ -83,16 +83,17 @@ make ci
 
 It runs the steps below in order, prints the wall time of each, stops at the
 first failure and ends with one summary line. The times are from one run on
-8 cores that other jobs were sharing, 24 minutes in all.
+8 cores from a clean clone with an empty home folder, about ten minutes in
+all, while a layout run shared the machine.
 
 | Step | What it checks | Time |
 |---|---|---|
-| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds | 7 s |
-| `make test` | unit and top-level tests on fixed seeds, from random initial state, with the proved properties as assertions and the cover points bound | 145 s |
-| `make elab` | the elaborated design for latches, loops and undriven or multiply driven nets | under 1 s |
-| `make mutants` | that every one of the thirty deliberate faults of the mutant table fails its test | 22 s |
-| `make coverage` | at least 90% of the RTL's lines and branches over the unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 812 s |
-| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | FORMAL_TIME |
+| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds | 6 s |
+| `make test` | unit and top-level tests on fixed seeds, from random initial state, with the proved properties as assertions and the cover points bound | 93 s |
+| `make elab` | the elaborated design for latches, loops and undriven or multiply driven nets | 1 s |
+| `make mutants` | that every one of the thirty deliberate faults of the mutant table fails its test | 17 s |
+| `make coverage` | at least 90% of the RTL's lines and branches over the unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 271 s |
+| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 207 s |
 
 `.ci/run` installs whatever open tool is missing, from Debian's packages with
 `apt-get`, and NumPy through `pip` when `python3` is not the system Python,
