@@ -28,42 +28,33 @@ PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_FLOW_DIR) \
   WORK_HOME=$(abspath $(PNR_FLOW_DIR)) OPENROAD_EXE=$(PNR_EXE_PATH) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS)
 
-# Routed netlist against the RTL in two proofs: the RTL against the synthesized netlist,
-# guided by the synthesis stages, then that netlist against the routed one. Macros are
-# compared at their pins. eqcheck wants its inputs one folder below the folder it runs
-# in. The reference holds x where the RTL reads past the end of an array and in two
-# unique case statements (ref_findings.txt), so golden_x is dont_care.
+# Routed netlist against the RTL in one proof, guided by the synthesis stages. Macros are
+# compared at their pins. eqcheck wants its inputs one folder below the folder it runs in.
+# The reference holds x where the RTL reads past the end of an array and in two unique case
+# statements (ref_findings.txt), so golden_x is dont_care. The reference is written right
+# after synthesis, so that both read the same sources even if these change during layout.
 PNR_EQUIV_DIR = $(PNR_DIR)/equiv
 PNR_EQUIV_WALL = 3600
 PNR_REF_CMD = $(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
   $(addprefix -D ,$(SYNTH_DEFINES)) --findings $(PNR_EQUIV_DIR)/ref_findings.txt \
   -o $(PNR_EQUIV_DIR)/in/ref.v -f $(PNR_FILE_LIST)
-define PNR_EQUIV_COMMON
+define PNR_EQUIV_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
 verilog_design1_top: '$(PNR_TOP)'
 verilog_design2_top: '$(PNR_TOP)'
 liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA)$(PNR_SPACE),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]
 mode: replace
 clock: ['i_clk']
-budget_wall_s: $(PNR_EQUIV_WALL)
-endef
-define PNR_EQUIV_SYNTH_JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/synth.v', 'in/ref.v.boxes']
-$(PNR_EQUIV_COMMON)
 golden_x: dont_care
 coarse_cells: true
 hints: ['in/stages']
-report_json: 'synth_report.json'
+budget_wall_s: $(PNR_EQUIV_WALL)
+report_json: 'report.json'
+trace_vcd: 'difference.vcd'
 endef
-define PNR_EQUIV_ROUTED_JOB
-input_paths:
-  - ['in/synth.v']
-  - ['in/routed.v']
-$(PNR_EQUIV_COMMON)
-report_json: 'routed_report.json'
-endef
-export PNR_EQUIV_SYNTH_JOB PNR_EQUIV_ROUTED_JOB
+export PNR_EQUIV_JOB
 PNR_COMMA := ,
 PNR_SPACE := $(subst ,, )
 
@@ -87,26 +78,22 @@ define PNR_RUN
 	@$(PNR_SYNTH_CMD) > $(PNR_SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 30 $(PNR_SYNTH_DIR)/synth.log; echo "pnr: synthesis failed"; exit 1; }
 	@grep -h "FLOW-040" $(PNR_SYNTH_DIR)/synth.log | sed 's/^/pnr: /'
+	@echo "pnr: writing the equivalence reference, log $(PNR_EQUIV_DIR)/ref.log"
+	@$(PNR_REF_CMD) > $(PNR_EQUIV_DIR)/ref.log 2>&1 \
+	  || { tail -n 30 $(PNR_EQUIV_DIR)/ref.log; echo "pnr: reference failed"; exit 1; }
 	@echo "pnr: place and route, log $(PNR_FLOW_DIR)/flow.log"
 	@$(PNR_FLOW_CMD) > $(PNR_FLOW_DIR)/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_FLOW_DIR)/flow.log; echo "pnr: layout flow failed"; exit 1; }
 	@sed 's/^/pnr: /' $(PNR_REPORTS)/signoff.txt
-	-@echo "pnr: equivalence of RTL, synthesized and routed netlists, logs in $(PNR_EQUIV_DIR)"; \
-	  synth_status=1; routed_status=1; \
-	  if $(PNR_REF_CMD) > $(PNR_EQUIV_DIR)/ref.log 2>&1 \
-	    && cp $(PNR_NETLIST) $(PNR_EQUIV_DIR)/in/synth.v \
-	    && cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV_DIR)/in/routed.v \
+	-@echo "pnr: equivalence of the RTL and the routed netlist, log $(PNR_EQUIV_DIR)/eqcheck.log"; \
+	  cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV_DIR)/in/routed.v \
 	    && cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQUIV_DIR)/in/stages \
-	    && echo "$$PNR_EQUIV_SYNTH_JOB" > $(PNR_EQUIV_DIR)/synth_job.yaml \
-	    && echo "$$PNR_EQUIV_ROUTED_JOB" > $(PNR_EQUIV_DIR)/routed_job.yaml; then \
-	    (cd $(PNR_EQUIV_DIR) && $(EQUIV) --config synth_job.yaml > synth_eqcheck.log 2>&1); synth_status=$$?; \
-	    echo "pnr: RTL against synthesized netlist, eqcheck exit $$synth_status"; \
-	    grep "Verdict" $(PNR_EQUIV_DIR)/synth_eqcheck.log | sed 's/^.*Verdict/pnr: verdict/' | cut -c1-100; \
-	    (cd $(PNR_EQUIV_DIR) && $(EQUIV) --config routed_job.yaml > routed_eqcheck.log 2>&1); routed_status=$$?; \
-	    echo "pnr: synthesized against routed netlist, eqcheck exit $$routed_status"; \
-	    grep "Verdict" $(PNR_EQUIV_DIR)/routed_eqcheck.log | sed 's/^.*Verdict/pnr: verdict/' | cut -c1-100; \
-	  else echo "pnr: reference or netlists missing, see $(PNR_EQUIV_DIR)/ref.log"; fi; \
-	  test $$synth_status -eq 0 && test $$routed_status -eq 0 && touch $(PNR_EQUIV_DIR)/pass
+	    && echo "$$PNR_EQUIV_JOB" > $(PNR_EQUIV_DIR)/job.yaml \
+	    || { echo "pnr: routed netlist or stages missing"; exit 1; }; \
+	  (cd $(PNR_EQUIV_DIR) && $(EQUIV) --config job.yaml > eqcheck.log 2>&1); status=$$?; \
+	  echo "pnr: eqcheck exit $$status"; \
+	  grep "Verdict" $(PNR_EQUIV_DIR)/eqcheck.log | sed 's/^.*Verdict/pnr: verdict/' | cut -c1-100; \
+	  test $$status -eq 0 && touch $(PNR_EQUIV_DIR)/pass
 	-@echo "pnr: gate-level test, log $(PNR_GATE_DIR)/sim.log"; \
 	  $(PNR_GATE_CMD) > $(PNR_GATE_DIR)/sim.log 2>&1; \
 	  status=$$?; grep "^gate test" $(PNR_GATE_DIR)/sim.log | sed 's/^/pnr: /'; \
