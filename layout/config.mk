@@ -30,8 +30,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
-export CORE_UTILIZATION = 40
+# Floorplan and placement. The macros stand in rows along the bottom and top of a wide core,
+# so the pins stay off those edges.
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 0.8
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 export PLACE_DENSITY = 0.60
 
 # Time the reset once placement has buffered it

@@ -37,18 +37,20 @@ module gtw_layout_top
   input  logic                                i_s_axil_rready
 );
 
-  // Table (32 x 145) and ring (32 x 141) arrays stay above the 4,096-bit flop limit and map to macros
+  // Keep every width and way count of the full size and shrink only depths and counts.
+  // Four buckets of eight 144-bit ways (4,608 bits) and ring columns of 32 x 141 bits are the
+  // smallest arrays above the 4,096-bit flop limit, so the tables and the ring stay in macros.
   gtw_top #(
     .NUM_PORTS       (NUM_PORTS),
     .NUM_BANKS       (2),
-    .QUEUE_DEPTH     (4),
+    .QUEUE_DEPTH     (QUEUE_DEPTH_DEF),
     .WM_FIFO_DEPTH   (4),
-    .BUCKETS         (32),
-    .WAYS            (2),
+    .BUCKETS         (4),
+    .WAYS            (WAYS_DEF),
     .NUM_SOURCES     (4),
-    .RING_COLUMNS    (4),
+    .RING_COLUMNS    (RING_COLUMNS_DEF),
     .RING_COL_DEPTH  (32),
-    .FLUSH_FIFO_DEPTH(6)
+    .FLUSH_FIFO_DEPTH(FLUSH_FIFO_DEPTH_DEF)
   ) u_top (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),

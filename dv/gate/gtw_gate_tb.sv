@@ -8,9 +8,10 @@ module gtw_gate_tb;
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned BEAT_W = 2 * RECORD_W;
   localparam int unsigned OUT_W = 256;
-  localparam int unsigned NUM_KEYS = 8;
-  localparam int unsigned NUM_EVENTS = 40;
+  localparam int unsigned NUM_KEYS = 32;
+  localparam int unsigned NUM_EVENTS = 160;
   localparam int unsigned RESET_CYCLES = 10;
+  localparam int unsigned RESET_SETTLE_CYCLES = 2;
   localparam int unsigned TIMEOUT_CYCLES = 20_000;
   localparam realtime CLOCK_PERIOD = 3.0ns;
   localparam realtime SAMPLE_DELAY = 0.5ns;
@@ -35,7 +36,9 @@ module gtw_gate_tb;
   localparam logic [31:0] ID_VALUE = 32'h4754_5741;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] STATUS_INIT_DONE = 32'h1;
+  localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   localparam int unsigned CNT_EVENTS_IN = 2;
   localparam int unsigned CNT_EVENTS_COUNTED = 3;
@@ -56,6 +59,7 @@ module gtw_gate_tb;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
+  logic                            reset_settled = 1'b0;
   logic                            out_of_reset = 1'b0;
   int unsigned                     cycle = 0;
   int unsigned                     errors = 0;
@@ -136,6 +140,15 @@ module gtw_gate_tb;
     $error("cycle %0d: %s", cycle, message);
   endfunction
 
+  // Check that no port offers or takes a transfer once the reset has been seen
+  always @(negedge clk) begin
+    #(SAMPLE_DELAY);
+    if (reset_settled && !rst_n) begin
+      if ({s_tready, m_tvalid, axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid} !== '0)
+        fail("a ready or valid output is not low during reset");
+    end
+  end
+
   // Check control outputs every cycle from the end of reset on
   always @(negedge clk) begin
     #(SAMPLE_DELAY);
@@ -144,6 +157,7 @@ module gtw_gate_tb;
                       axil_arready, axil_rvalid}))
         fail("a control output is unknown");
       if (m_tvalid && $isunknown(m_tdata)) fail("output TDATA is unknown while TVALID is high");
+      if (m_tvalid && (m_tkeep !== '1 || m_tlast !== 1'b1)) fail("output TKEEP or TLAST is not all ones");
       if (axil_bvalid && $isunknown(axil_bresp)) fail("BRESP is unknown while BVALID is high");
       if (axil_rvalid && $isunknown({axil_rresp, axil_rdata})) fail("read data is unknown while RVALID is high");
     end
@@ -179,7 +193,7 @@ module gtw_gate_tb;
     return record;
   endfunction
 
-  task automatic reg_write(logic [11:0] address, logic [31:0] data);
+  task automatic reg_write(logic [11:0] address, logic [31:0] data, logic [1:0] response = RESP_OKAY);
     bit address_done = 0;
     bit data_done = 0;
     int unsigned waited = 0;
@@ -211,7 +225,8 @@ module gtw_gate_tb;
         return;
       end
     end
-    if (axil_bresp !== RESP_OKAY) fail($sformatf("write of %h got response %0d", address, axil_bresp));
+    if (axil_bresp !== response)
+      fail($sformatf("write of %h got response %0d, expected %0d", address, axil_bresp, response));
     @(negedge clk);
     axil_bready = 1'b0;
   endtask
@@ -267,7 +282,8 @@ module gtw_gate_tb;
     repeat (count) @(negedge clk);
   endtask
 
-  // Pick distinct keys and random events inside window 0, two records a beat
+  // Pick distinct keys and random events inside window 0, two records a beat, with every key
+  // in at least one event
   task automatic make_traffic();
     logic [RECORD_W-1:0] pair[2];
     for (int unsigned index = 0; index < NUM_KEYS; index++) begin
@@ -276,7 +292,7 @@ module gtw_gate_tb;
     end
 
     for (int unsigned index = 0; index < NUM_EVENTS; index++) begin
-      logic [31:0] key = keys[$urandom_range(NUM_KEYS - 1)];
+      logic [31:0] key = (index < NUM_KEYS) ? keys[index] : keys[$urandom_range(NUM_KEYS - 1)];
       logic [7:0] record_type = $urandom_range(1) ? TYPE_CLICK : TYPE_IMPRESSION;
       logic [31:0] cost = $urandom_range(1_000_000);
       longint unsigned time_ms = ORIGIN + $urandom_range(32'(WINDOW_LEN - 1));
@@ -356,7 +372,9 @@ module gtw_gate_tb;
 
     // Reset from an unknown state
     $display("gate test: reset for %0d cycles", RESET_CYCLES);
-    wait_cycles(RESET_CYCLES);
+    wait_cycles(RESET_SETTLE_CYCLES);
+    reset_settled = 1'b1;
+    wait_cycles(RESET_CYCLES - RESET_SETTLE_CYCLES);
     rst_n = 1'b1;
     @(posedge clk);
     out_of_reset = 1'b1;
@@ -373,6 +391,11 @@ module gtw_gate_tb;
     end while (status[0] !== 1'b1);
     $display("gate test: table clear done at cycle %0d", cycle);
 
+    // Refuse writes to an unmapped and a read-only register
+    reg_write(REG_UNMAPPED, 32'hFFFF_FFFF, RESP_SLVERR);
+    reg_write(REG_ID, 32'h0, RESP_SLVERR);
+    expect_read(REG_ID, ID_VALUE, "ID after a refused write");
+
     // Configure and enable
     reg_write(REG_WINDOW_LEN_LO, 32'(WINDOW_LEN));
     reg_write(REG_ORIGIN_LO, 32'(ORIGIN));
@@ -381,6 +404,10 @@ module gtw_gate_tb;
     reg_write(REG_SOURCE_ENABLE_0, SOURCE_ENABLE);
     reg_write(REG_CTRL, CTRL_ENABLE);
     m_tready = 1'b1;
+
+    // Refuse a configuration write while enabled, leaving the register as it was
+    reg_write(REG_WINDOW_LEN_LO, 32'(2 * WINDOW_LEN), RESP_SLVERR);
+    expect_read(REG_WINDOW_LEN_LO, 32'(WINDOW_LEN), "WINDOW_LEN_LO after a refused write");
     $display("gate test: enabled at cycle %0d", cycle);
 
     // Send events of window 0
