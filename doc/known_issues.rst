@@ -1,48 +1,41 @@
 Known issues
 ============
 
-Each line names a test, a missed target or a missing feature, and gives the
-reason. A test named here still runs in ``make test``, and its failure is
-reported without failing the run.
+Each line names a test, a missed target or a weakness, and gives the reason.
+A test named here still runs in ``make test``, and its failure is reported
+without failing the run.
 
 Missed targets and weaknesses
 -----------------------------
 
-- SRAM in macro bits: the RAM wrappers hold 4,895,744 bits, within the 5.1
-  Mbit target, but the platform's 1R1W macros are 64 bits wide, so the
-  145-bit table entries and 141-bit ring entries occupy 6,488,064 macro bits
-  (``make synth``). A macro closer to the entry width, or packing two ways
-  per word with the write mask, would recover most of it.
-- Timing at full size rests on the synthesis estimate (``make synth``). The
-  netlist as written, before buffering, misses by up to 300 ps on the 48-bit
-  skip-ahead and boundary adds of window control. Window control is full
-  width in the reduced-size layout, where it met timing (``make pnr``), but
-  the 16-way key compare behind the RAM macros of a full-size bank has not
-  been through layout.
+- Timing at full size rests on the synthesis estimate (``make synth``), which
+  keeps 330 ps of the period free for wires. The full-size block is not laid
+  out, so its wires and the placement of its 600 macros are not measured.
 - Impression and click counters cannot reach saturation in a top-level test
   (2^32 events). Their saturation is tested in ``unit:counter_bank`` by
   preloading the RAM model.
-- The whole top-level testbench is one module, and Verilator compiles it
-  slowly with C++ optimization on, so ``make coverage`` compiles without it.
-
-- The layout runs at a reduced size that still synthesizes to 70,542 cells,
-  above the 40,000 at which a unit-by-unit layout is expected. About 45,000
-  cells (registers, window control, ingest, flush, ring and output) do not
-  shrink with the table parameters.
-- Equivalence of the routed netlist is proved in two steps, RTL to the
-  synthesized netlist and that netlist to the routed one. A direct proof of
-  the RTL against an earlier routed netlist ended not equivalent at
-  ``o_s_axil_bresp[1]`` after 258 frames. Random co-simulation of the two
-  netlists showed no difference, and the cause has not been found.
-
-- The end-to-end conservation sum is proved only through its six boundary
-  equations. Its direct bounded check at depth 24 contains no counted event,
-  and induction on it did not finish in ten minutes (``make formal``).
-
-- The conservation proof of the side ring (``formal/gtw_side_ring.sby``,
-  task ``prove``) does not finish: its induction step was stopped undecided
-  at 270 s, so ``make formal`` fails on it. Its cover task passes, and the
-  same property runs as a concurrent assertion in every top-level test.
+- No top-level test drops a late event with the ring loaded, so the cover
+  point ``c_late_drop_ring_loaded`` is hit only by ``unit:side_ring``.
+- ``make coverage`` runs the testbenches in Verilator from a zero start state,
+  because they are compiled without a random initial value for unset
+  registers. The random start state is exercised only by ``make test``.
+- The crossbar proof at four lanes (``bank_xbar:lanes4``) takes about two
+  minutes, and once took just over its 600 s limit on a machine loaded by
+  other jobs.
+- The conservation proofs end with a base case of depth 1, so a fault shows
+  as a failed induction step with no trace from reset. The conservation
+  harness reads the bank's stage registers as well as its ports.
+- The reduced-size layout synthesizes to 113,407 cells, above the 40,000 at
+  which a block is laid out unit by unit, because only the tables, ring and
+  source table shrink with the parameters. It routes and meets timing whole
+  (``make pnr``).
+- An earlier direct equivalence proof of the RTL against a routed netlist of
+  an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
+  258 frames. It was not reproduced: the direct proof passes at the old and
+  the new size, also with unknown reference values left free, and the write
+  response register is reset. That earlier run wrote its RTL reference after
+  the layout, from the sources of that moment, which ``make pnr`` no longer
+  does, but this was not shown to be the cause.
 
 Failing tests
 -------------

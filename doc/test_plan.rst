@@ -62,6 +62,17 @@ Corner cases
        are preloaded in the RAM model, because 2^32 events cannot be sent)
    * - Flush under long output back-pressure
      - ``top:output_backpressure``, ``unit:flush_scanner``
+   * - Flush duration at 500 to 16,384 keys and with buckets holding 2, 0, 0
+       entries in turn, against the specification's limit
+     - ``top:flush_duration``, ``unit:flush_scanner``
+   * - Sixteen keys filling one bucket pair, two more spilling, and a burst
+       of all eighteen from four lanes with one cost saturating, while the
+       other table flushes
+     - ``top:bucket_fill``, ``unit:counter_bank`` (merge order, a write and a
+       read of one bucket word in one cycle, a clear beside updates of the
+       other parity)
+   * - Events of zero cost, and keys whose only events cost nothing
+     - ``top:zero_cost``
    * - Reset alone, in traffic, mid-flush and with the output stalled, then an
        access on every port in the first cycle after reset
      - ``top:reset_traffic``, ``top:reset_modes``

@@ -8,6 +8,8 @@ AXI4-Stream output. Windows close on a watermark rule. Software sees the block
 through AXI4-Lite registers. The design is SystemVerilog for one 333 MHz clock
 on ASAP7.
 
+This is release 1.0.
+
 ```
  port 0 ──► lane 0 ─┐                         ┌─► bank 0 ─┐
  (512 b)  ► lane 1 ─┤   lane queues (4 x 4,   ├─► bank 1 ─┤  flush scanner ─┐
@@ -24,8 +26,9 @@ on ASAP7.
 - Four lanes at one record per cycle each, two records per cycle sustained.
 - Key hash, bank select and window classification without a divider.
 - Four counter banks, each a d-left table of two sub-tables of 256 eight-way
-  buckets per window parity, with one read-modify-write per cycle and
-  forwarding between updates to the same bucket.
+  buckets per window parity, one RAM word per bucket, with one
+  read-modify-write per cycle and forwarding between updates to the same
+  bucket.
 - 16,384 keys per window, two windows open, ping-pong tables.
 - Fair crossbar that merges equal keys from different lanes.
 - Watermark tracking for 64 sources with idle timeout, regression filter and
@@ -113,39 +116,44 @@ step. Known issues are listed in `doc/known_issues.rst`.
 
 ## Results
 
-Figures from the runs of the named make targets on the current design.
+Figures from the runs of the named make targets on release 1.0.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 36,669 | `make synth` |
-| SRAM, RAM wrapper bits | at most 5.1 Mbit | 4,895,744 | `make synth` |
-| SRAM, macro bits (64-bit-wide 1R1W macros) | | 6,488,064 | `make synth` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate | at least 0 | +13.6 ps | `make synth` |
-| Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
+| Flops, full size | at most 45,000 | 39,300 | `make synth` |
+| SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,915,200 (600 macros of 128 x 64) | `make synth` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +330.1 ps | `make synth` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +48.6 ps | `make synth` |
+| Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 4 and 5 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events | at most 1% | 0 | `make test` (`top:line_rate_zipf`) |
-| Back-pressure cycles, datagrams of 46 records | reported | 35 of 103,285 (0.034%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
+| Back-pressure cycles, datagrams of 46 records | reported | 30 of 103,274 (0.029%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
 | Spread of records served, storm | at most 4 | 3 | `make test` (`top:storm`) |
 | Longest head wait, storm | at most 8 cycles | 5 | `make test` (`top:storm`) |
 | Spilled keys at 12,288 keys per window | below 1 in 10,000 | 0 of 36,864 | `make test` (`top:table_pressure`) |
 | Close latency after the completing watermark | at most 224 cycles | 106 | `make test` (`top:watermark_skew`) |
+| Flush of 1,500 keys, output always ready | at most 2,112 cycles | 2,058 | `make test` (`top:flush_duration`) |
+| Flush of a full table (16,384 keys) | at most 18,789 cycles | 16,394 | `make test` (`top:flush_duration`) |
 | Line and branch coverage of the RTL | at least 90% | 99.8% and 99.5% | `make coverage` |
+| Cover points of the test plan hit | 17 | 17 | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
-| Formal proofs and covers | all pass | 15 pass in 8 minutes on 8 cores; the side ring's conservation proof, added after that run, is undecided when stopped at 270 s | `make formal` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.214 ns, +1.409 ns | `make pnr` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.054 ns, +0.019 ns | `make pnr` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0, 0 | `make pnr` |
+| Formal proofs and covers | all pass | 22 of 22, 207 s on 8 cores | `make formal` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.128 ns, +1.281 ns | `make pnr` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.055 ns, +0.024 ns | `make pnr` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 179,963, 0 | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized netlist, top-level data test from X | pass | pass | `make pnr` |
 
-`make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`): both ports
-and all four lanes, two banks of 32 buckets of two ways, four sources, queue
-depth 4 and a ring of 4 x 32 entries, so that the tables and the ring are
-still built from macros. It synthesizes to 70,542 cells and 60 macros, and
-its equivalence proofs and gate-level test pass.
+`make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`) that keeps
+every full-size width and way count: both ports and all four lanes, eight-way
+buckets in packed words, full entries and counters, full window control,
+queue depth 8 and a flush FIFO of 32. Only counts and depths shrink: two
+banks of four buckets, four sources, a watermark FIFO of 4 and a ring of 4 x
+32 entries. Four buckets of 1,152 bits are the smallest tables above the
+4,096-bit limit under which arrays stay in flops, so the tables and the ring
+are still built from macros. The block synthesizes to 113,407 cells and 156
+macros.
 
-The SRAM target is judged on the bits of the RAM wrappers, as in the area
-budget. The platform's 1R1W macros are 64 bits wide, so a 145-bit table entry
-takes three of them and the macro count gives 6.5 Mbit. This is listed in
-`doc/known_issues.rst`.
-
-`make formal` runs the proofs described in `doc/test_plan.rst`. `make
-synth`, `make pnr`, `make formal` and `make coverage` run outside CI.
+The full-size block is not laid out, so `make synth` builds for 89% of the
+period and judges the slack of its layout estimate against the whole 3.0 ns
+(see `tools/README.rst`).
