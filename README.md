@@ -86,17 +86,16 @@ make ci
 
 It runs the steps below in order, prints the wall time of each, stops at the
 first failure and ends with one summary line. The times are from one run on
-8 cores from a clean clone with an empty home folder, about ten minutes in
-all, while a layout run shared the machine.
+8 cores from a clean clone with an empty home folder, eight minutes in all.
 
 | Step | What it checks | Time |
 |---|---|---|
 | `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds | 6 s |
-| `make test` | unit and top-level tests on fixed seeds, from random initial state, with the proved properties as assertions and the cover points bound | 93 s |
-| `make elab` | the elaborated design for latches, loops and undriven or multiply driven nets | 1 s |
-| `make mutants` | that every one of the thirty deliberate faults of the mutant table fails its test | 17 s |
-| `make coverage` | at least 90% of the RTL's lines and branches over the unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 271 s |
-| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 207 s |
+| `make test` | unit and top-level tests on fixed seeds, from random initial state, with the proved properties as assertions and the cover points bound | 70 s |
+| `make elab` | the elaborated design for latches, loops and undriven or multiply driven nets | under 1 s |
+| `make mutants` | that every one of the thirty deliberate faults of the mutant table fails its test | 16 s |
+| `make coverage` | at least 90% of the RTL's lines and branches over the unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 213 s |
+| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 182 s |
 
 `.ci/run` installs whatever open tool is missing, from Debian's packages with
 `apt-get`, and NumPy through `pip` when `python3` is not the system Python,
@@ -137,7 +136,7 @@ Figures from the runs of the named make targets on release 1.0.
 | Line and branch coverage of the RTL | at least 90% | 99.8% and 99.5% | `make coverage` |
 | Cover points of the test plan hit | 17 | 17 | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
-| Formal proofs and covers | all pass | 22 of 22, 207 s on 8 cores | `make formal` |
+| Formal proofs and covers | all pass | 22 of 22, 182 s on 8 cores | `make formal` |
 | Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.128 ns, +1.281 ns | `make pnr` |
 | Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.055 ns, +0.024 ns | `make pnr` |
 | Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 179,963, 0 | `make pnr` |
