@@ -16,9 +16,6 @@ Missed targets and weaknesses
   preloading the RAM model.
 - No top-level test drops a late event with the ring loaded, so the cover
   point ``c_late_drop_ring_loaded`` is hit only by ``unit:side_ring``.
-- ``make coverage`` runs the testbenches in Verilator from a zero start state,
-  because they are compiled without a random initial value for unset
-  registers. The random start state is exercised only by ``make test``.
 - The crossbar proof at four lanes (``bank_xbar:lanes4``) takes about two
   minutes, and once took just over its 600 s limit on a machine loaded by
   other jobs.
