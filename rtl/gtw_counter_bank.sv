@@ -313,7 +313,7 @@ module gtw_counter_bank
         if (s4_write_r && same_bucket(
                 s4_location_r.slot, s1_request_r.parity, 1'(s), s1_request_r.bucket[s]
             ) && (s4_location_r.way == WAY_W'(w))) begin
-          view = make_entry(s4_key_r, s4_counters_r);
+          view = update_entry;
         end
         s2_used_nxt[s][w]  = entry_in_use(view);
         s2_match_nxt[s][w] = entry_in_use(view) && (view.key == s1_request_r.key);
