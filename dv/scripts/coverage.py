@@ -96,36 +96,31 @@ def summarize(info, excluded):
             if line.startswith("SF:"):
                 path = pathlib.Path(line[3:])
                 current = path.name if path.parent.name == "rtl" else None
-            elif line.startswith("DA:"):
-                fields = line[3:].split(",")
-                place, hits = int(fields[0]), int(fields[1])
-                if current is None:
-                    continue
-                if (current, place) in excluded:
-                    used.add((current, place))
-                    continue
-                entry = totals.setdefault(current, [0, 0, 0, 0])
-                entry[0] += 1
-                entry[1] += hits > 0
-            elif line.startswith("BRDA:"):
-                fields = line[5:].split(",")
-                if len(fields) != 4:
+            elif line.startswith(("DA:", "BRDA:")):
+                branch = line.startswith("BRDA:")
+                fields = line.split(":", 1)[1].split(",")
+                if branch and len(fields) != 4:
                     raise ValueError("four fields expected")
                 place = int(fields[0])
-                hits = 0 if fields[3] == "-" else int(fields[3])
+                if branch:
+                    hits = 0 if fields[3] == "-" else int(fields[3])
+                else:
+                    hits = int(fields[1])
                 if current is None:
                     continue
                 if (current, place) in excluded:
                     used.add((current, place))
                     continue
+                # Lines count in the first pair of totals, branches in the second
                 entry = totals.setdefault(current, [0, 0, 0, 0])
-                entry[2] += 1
-                entry[3] += hits > 0
+                first = 2 if branch else 0
+                entry[first] += 1
+                entry[first + 1] += hits > 0
             elif line == "end_of_record":
                 current = None
             elif not re.match(r"(TN|FN|FNDA|FNF|FNH|BRF|BRH|LF|LH):", line):
                 raise ValueError("unknown record")
-        except ValueError as error:
+        except (ValueError, IndexError) as error:
             raise ReportError(f"{info.name}:{number}: cannot read '{line}' ({error})") from None
     stale = sorted(set(excluded) - used)
     if stale:
