@@ -44,6 +44,7 @@ module gtw_bank_xbar_fv
     .i_rst_n      (i_rst_n),
     .i_head_valid (i_head_valid),
     .i_head       (i_head),
+    .i_hold       ('0),
     .o_pop        (pop),
     .o_upd_valid  (),
     .o_upd_tag    (),

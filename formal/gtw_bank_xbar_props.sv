@@ -10,6 +10,7 @@ module gtw_bank_xbar_props
   input logic                                        i_rst_n,
   input logic         [NUM_LANES-1:0][NUM_BANKS-1:0] i_head_valid,
   input queue_entry_t [NUM_LANES-1:0][NUM_BANKS-1:0] i_head,
+  input logic         [NUM_BANKS-1:0]                i_hold,
   input logic         [NUM_LANES-1:0][NUM_BANKS-1:0] o_pop
 );
 
@@ -29,11 +30,22 @@ module gtw_bank_xbar_props
       assume property (@(posedge i_clk) disable iff (!i_rst_n)
         i_head_valid[l][b] |-> (records(i_head[l][b].impressions, i_head[l][b].clicks) inside {1, 2}));
 
+      int unsigned wait_r;
+
+      // Count the unheld cycles that the head has waited
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || !i_head_valid[l][b] || o_pop[l][b]) begin
+          wait_r <= 0;
+        end else if (!i_hold[b]) begin
+          wait_r <= wait_r + 1;
+        end
+      end
+
       a_pop_needs_head :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[l][b] |-> i_head_valid[l][b]);
       a_head_wait :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_head_valid[l][b] && !o_pop[l][b]) [* MAX_WAIT] |=> !i_head_valid[l][b] || o_pop[l][b]);
+        i_head_valid[l][b] && !i_hold[b] && (wait_r >= MAX_WAIT) |-> o_pop[l][b]);
 
       for (genvar k = l + 1; k < NUM_LANES; k++) begin : g_pair
         logic both;
@@ -93,5 +105,6 @@ bind gtw_bank_xbar gtw_bank_xbar_props #(
   .i_rst_n     (i_rst_n),
   .i_head_valid(i_head_valid),
   .i_head      (i_head),
+  .i_hold      (i_hold),
   .o_pop       (o_pop)
 );

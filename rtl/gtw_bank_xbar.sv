@@ -10,6 +10,7 @@ module gtw_bank_xbar
   input  logic                                        i_rst_n,
   input  logic         [NUM_LANES-1:0][NUM_BANKS-1:0] i_head_valid,
   input  queue_entry_t [NUM_LANES-1:0][NUM_BANKS-1:0] i_head,
+  input  logic         [NUM_BANKS-1:0]                i_hold,
   output logic         [NUM_LANES-1:0][NUM_BANKS-1:0] o_pop,
   output logic         [NUM_BANKS-1:0]                o_upd_valid,
   output update_tag_t  [NUM_BANKS-1:0]                o_upd_tag,
@@ -114,6 +115,12 @@ module gtw_bank_xbar
         end
         merge[b][j] &= backlog[b][j];
       end
+
+      // A held bank grants nothing this cycle
+      if (i_hold[b]) begin
+        grant[b] = '0;
+        merge[b] = '0;
+      end
       served[b] = grant[b] | merge[b];
     end
   end
@@ -129,6 +136,7 @@ module gtw_bank_xbar
   // Update service counts and head ages
   // The granted lane holds the smallest count among backlogged lanes, so an idle lane is
   // raised to the granted lane's count and cannot bank credit while it sends nothing.
+  // A held cycle changes neither counts nor ages, so the bounds count unheld cycles.
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       floor_service[b] = '0;
@@ -151,7 +159,9 @@ module gtw_bank_xbar
           service_nxt[b][l] = service_r[b][l];
         end
 
-        if (backlog[b][l] && !served[b][l]) begin
+        if (i_hold[b]) begin
+          age_nxt[b][l] = age_r[b][l];
+        end else if (backlog[b][l] && !served[b][l]) begin
           age_nxt[b][l] = (age_r[b][l] == AGE_MAX) ? AGE_MAX : age_r[b][l] + 1'b1;
         end else begin
           age_nxt[b][l] = '0;
@@ -194,7 +204,7 @@ module gtw_bank_xbar
       service_r <= service_nxt;
       age_r <= age_nxt;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        upd_valid_r[b] <= |backlog[b];
+        upd_valid_r[b] <= (|backlog[b]) && !i_hold[b];
       end
       upd_mask_r <= served;
       upd_counts_r <= counts_nxt;
@@ -228,7 +238,9 @@ module gtw_bank_xbar
     a_one_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[b]));
     a_grant_when_backlogged :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|backlog[b]) |-> (|grant[b]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|backlog[b]) && !i_hold[b] |-> (|grant[b]));
+    a_hold_grants_nothing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold[b] |-> (served[b] == '0));
     a_mask_matches_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         upd_valid_r[b] == (upd_mask_r[b] != '0));

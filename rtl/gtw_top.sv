@@ -271,6 +271,7 @@ module gtw_top
     .i_rst_n       (i_rst_n),
     .i_head_valid  (head_valid),
     .i_head        (head),
+    .i_hold        ('0),
     .o_pop         (pop),
     .o_upd_valid   (upd_valid),
     .o_upd_tag     (upd_tag),

@@ -46,6 +46,7 @@ module tb_bank_xbar;
     .i_rst_n      (rst_n),
     .i_head_valid (head_valid),
     .i_head       (head),
+    .i_hold       ('0),
     .o_pop        (pop),
     .o_upd_valid  (upd_valid),
     .o_upd_tag    (upd_tag),
