@@ -337,3 +337,128 @@ occupancy of every queue. The enable checks are computed in registers two
 cycles behind the configuration, one wide add per stage. A CTRL write cannot
 execute sooner than three cycles after a configuration write, because the
 write response must be taken first, so the checks are always current.
+
+Heavy-hitter engine
+===================
+
+The heavy-hitter engine (``rtl/gtw_hh_top.sv``) reuses the ingest side of
+Gigha-TWA unchanged: port ingest, lane classifiers, lane queues, the bank
+crossbar, the watermark tracker and window control. Its own units are the
+sketch bank, the reporter and the registers, with shared types in
+``rtl/gtw_hh_pkg.sv``. What is visible at the engine's ports and registers
+is specified in the heavy-hitter engine interface specification, which
+takes precedence.
+
+Window control treats a pane as a window. Its table states name the two
+open panes by parity, its flush command is the reporter's hand-over, and
+its release opens pane ``c+2``. Both bits of its ``i_table_live`` input are
+the OR of the reporter's has-data flags, so a skip, an idle engine and the
+end of a drain all need every slot clear. The late and early side entries
+of the lane classifiers are left unconnected, because the engine drops
+those events and only counts them. The bucket fields of the queue entries
+are unused, because each sketch bank hashes the key itself.
+
+The crossbar has a per-bank hold input. In a held cycle the bank's grant is
+empty, nothing is popped and the bank's service counts and head ages keep
+their values, so the fairness bounds of the crossbar count unheld cycles.
+Gigha-TWA ties the hold inputs low.
+
+Sketch bank (``gtw_hh_sketch_bank``)
+------------------------------------
+
+Each bank has ``ROWS`` RAMs (``gtw_ram_1r1w``) of ``CELLS`` words, and a word
+is a cell of eight 32-bit slots, slot ``s`` in bits ``32s+31:32s``. A write
+changes one slot through the RAM's per-segment write enable, so no update
+reads back another slot to write it. Each parity's pane index is registered
+from window control's ``o_parity_window``, and so is its slot and its
+admission mask (panes ``q-P+1`` to ``q+1``). A parity's pane changes only at
+a release, a skip or a load, when no update of that parity is inside the
+bank.
+
+Every operation enters stage 0, one per cycle. The crossbar's update
+register has priority. A probe or a clear step enters only in a cycle with
+``i_upd_valid`` low, which is what ``o_probe_ready`` shows. The bank hashes
+the key into the four cell indexes in stage 0 with the XOR matrix of
+``gtw_hh_pkg``, and sums the update's weight and event count from the lane
+counts under ``i_weight_sel``.
+
+An update reads its four cells, merges every write that its read could not
+see, adds its weight to its own slot with saturation and writes that slot
+back. The merge covers every spacing between two updates of the same cell,
+per slot: a write changes one slot, and an update needs the newest value
+of every slot of its cell for its sums. An update of weight zero writes
+nothing. The write of a nonzero weight pulses ``o_slot_written`` for its
+slot.
+
+After the write value is known, the bank sums each row's slots under the
+mask and takes the smallest row sum as the estimate, using an adder tree
+and a compare tree with one add or compare per stage. An update compares
+its admission estimate with ``i_threshold`` and then asks the candidate
+table. A probe reads its key from the table in stage 0, forms the report
+estimate under ``i_report_mask`` and the keep estimate under
+``i_keep_mask``, returns ``o_probe_valid`` with the key, report estimate and
+saturation flag, and evicts its entry when the keep estimate is below
+``i_report_threshold``. Table lookups, inserts, refusals and evictions all
+happen in one stage, in pipeline order, so a later operation sees every
+change by an earlier one. An insert takes the lowest free entry. A refusal
+pulses ``o_refuse_valid`` with the update's pane.
+
+``i_clear_start`` starts a walk over every cell. Each step writes zeros to
+the slots of ``i_clear_slots`` in one cell of every row, through the write
+enables alone, using a cycle that the crossbar leaves idle.
+``o_clear_done`` pulses when the last step has written. A clear step never
+writes a slot that an operation inside the bank reads, so clears need no
+forwarding.
+
+The bank counts the cycles in which a probe request (``i_probe_req``) or a
+clear step has waited for an idle cycle. When it has waited two cycles and
+the crossbar's update register is still full, ``o_hold`` is raised for one
+cycle, so the next cycle is idle. Holds are therefore at least four cycles
+apart.
+
+``o_parity_busy[p]`` is high while any stage holds an update of parity
+``p``, up to and including its candidate table stage, so that window
+control hands a pane over only after all its admissions.
+``o_cand_valid`` shows the registered valid bits.
+
+Reporter (``gtw_hh_reporter``)
+------------------------------
+
+After reset the reporter starts a clear of every slot in every bank and
+raises ``o_init_done`` when all banks have finished.
+
+On ``i_start`` with ``i_scan`` high (a hand-over of pane ``c``), it takes
+``T``, ``K`` and the valid bits of every candidate table, forms the report
+mask (panes ``c-P+1`` to ``c``) and the keep mask (``c-P+2`` to ``c+2``), and
+takes the incomplete mark of pane ``c``. It asks one bank at a time for one
+probe (``o_probe_req`` one-hot, with the lowest remaining entry), banks in
+turn, and ``o_probe_go`` is ``o_probe_req & i_probe_ready``. Probe results
+therefore return at most one per cycle. Each result with a report estimate
+at least ``T`` is counted and inserted into a sorted array of ``TOPK_MAX``
+entries, which compares the new key with every entry in parallel and shifts
+the lower entries down, one key per cycle. Once the last probe has been
+issued, the reporter starts the slot clear of pane ``c-P+1`` if its
+has-data flag is set. Once the last result has been sorted, it writes the
+first ``K`` entries as result records and then the report-end record. When
+both the records and the clear have finished, it pulses ``o_done``.
+
+On ``i_start`` with ``i_scan`` low (a skip), it writes one report-end record
+with the skip flag and pulses ``o_done``.
+
+The reporter keeps one has-data flag per slot, set by ``i_slot_written`` of
+any bank and cleared when a clear of that slot finishes. It keeps sixteen
+incomplete marks indexed by pane modulo 16. A refusal marks panes ``q`` to
+``q+P``, a lowered ``T`` marks ``i_oldest_pane`` to ``i_cur_pane + P``, a
+hand-over takes and clears the mark of its pane, and a skip or a load
+(``i_restart``) clears every mark. The reporter drives the output stream
+from one register that holds its record while TREADY is low.
+
+Registers (``gtw_hh_regs``)
+---------------------------
+
+The register block is the engine's AXI4-Lite slave, built as Gigha-TWA's
+with the engine's map. It also holds ``P``, the weight select, ``T`` and
+``K``, checks their writes, and pulses ``o_threshold_lowered`` when a
+THRESHOLD write lowers ``T``. It repeats the drain request to window control
+while ``i_has_data`` is high after window control reports a drain done, and
+raises STATUS.DRAIN_DONE only when no slot holds data.
