@@ -10,6 +10,8 @@ FORMAL_F := rtl/gtw_formal.f
 TOP := gtw_top
 FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
+HH_F := rtl/gtw_hh.f
+HH_TOP := gtw_hh_top
 
 # Steps of make ci, in order
 CI_STEPS := lint test elab mutants coverage formal
@@ -47,6 +49,9 @@ lint: | $(BUILD)
 	@echo "lint: layout size"
 	verilator --lint-only -Wall --top-module gtw_layout_top $(LINT_WAIVERS) -f layout/gtw_layout.f
 	slang --quiet -Weverything -Werror --top gtw_layout_top -f layout/gtw_layout.f
+	@echo "lint: heavy-hitter engine, full size"
+	verilator --lint-only -Wall --top-module $(HH_TOP) $(LINT_WAIVERS) -f $(HH_F)
+	slang --quiet -Weverything -Werror --top $(HH_TOP) -f $(HH_F)
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)
@@ -54,6 +59,8 @@ elab: | $(BUILD)
 	$(call ELAB_CMD,$(TOP),$(RTL_F))
 	@echo "elab: formal size"
 	$(call ELAB_CMD,$(FORMAL_TOP),$(FORMAL_F))
+	@echo "elab: heavy-hitter engine, full size"
+	$(call ELAB_CMD,$(HH_TOP),$(HH_F))
 
 # Run unit and top-level tests and the register header check
 test: | $(BUILD)
