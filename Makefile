@@ -16,7 +16,7 @@ HH_TOP := gtw_hh_top
 # Steps of make ci, in order
 CI_STEPS := lint test elab mutants coverage formal
 
-.PHONY: all ci lint elab test mutants formal coverage synth pnr clean print-tools
+.PHONY: all ci lint elab test mutants formal coverage synth synth-hh pnr clean print-tools
 
 all: ci
 
@@ -83,6 +83,11 @@ coverage: | $(BUILD)
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)
 	$(SYNTH_RUN)
+
+# Synthesize the full-size heavy-hitter engine and check the same targets
+synth-hh: | $(BUILD)
+	$(MAKE) --no-print-directory synth TOP=$(HH_TOP) RTL_F=$(HH_F) SYNTH_DIR=$(abspath $(BUILD))/synth_hh \
+	  SYNTH_TEST_LOG=$(abspath $(BUILD))/test/hh_line_rate_uniform.log
 
 # Lay out the reduced-size block and check routing, timing, equivalence and the gate-level test
 pnr: | $(BUILD)

@@ -9,7 +9,10 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TABLES = {
+    "gigha": (ROOT / "dv" / "mutants" / "mutants.tsv", "M"),
+    "hh": (ROOT / "dv" / "mutants" / "hh_mutants.tsv", "H"),
+}
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Unit of each RTL file, and the test that should catch a fault in it
@@ -25,6 +28,13 @@ UNITS = {
     "gtw_side_ring.sv": ("side_ring", "unit:side_ring"),
     "gtw_out_merger.sv": ("out_merger", "unit:out_merger"),
     "gtw_regs.sv": ("regs", "unit:regs"),
+}
+
+# Units of the heavy-hitter engine, which has its own table
+HH_UNITS = {
+    "gtw_hh_sketch_bank.sv": ("hh_sketch_bank", "unit:hh_sketch_bank"),
+    "gtw_hh_reporter.sv": ("hh_reporter", "hh:p_sweep"),
+    "gtw_hh_regs.sv": ("hh_regs", "hh:registers"),
 }
 
 CONTROL_WORDS = re.compile(
@@ -53,10 +63,10 @@ SKIP = re.compile(r"^\s*(//|input|output|logic|parameter|localparam|typedef|modu
                   r"endfunction|return|for\b|generate|endgenerate|always|assign\s+o_cnt)")
 
 
-def candidates():
+def candidates(units):
     """Return logic lines that some operator can change, split by kind."""
     pools = {"control": [], "data": []}
-    for name in sorted(UNITS):
+    for name in sorted(units):
         path = ROOT / "rtl" / name
         in_assertions = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -113,16 +123,19 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="gigha-twa-mutants")
+    parser.add_argument("--block", choices=sorted(TABLES), default="gigha")
     args = parser.parse_args()
+    table_path, prefix = TABLES[args.block]
+    units = HH_UNITS if args.block == "hh" else UNITS
 
     rows = []
-    if TABLE.exists():
-        rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+    if table_path.exists():
+        rows = [line.split("\t") for line in table_path.read_text().splitlines()
                 if line and not line.startswith("#") and not line.startswith("id\t")]
     taken = {f"{row[2]}:{row[3]}" for row in rows}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
-    pools = candidates()
+    pools = candidates(units)
     print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines")
     half = args.count // 2
     drawn = []
@@ -142,17 +155,17 @@ def main():
             taken.add(place)
             picked += 1
 
-    with TABLE.open("a" if rows else "w") as table:
+    with table_path.open("a" if rows else "w") as table:
         if not rows:
             table.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n")
             table.write("# the RTL and run against its test. Rows are only ever added.\n")
             table.write("\t".join(COLUMNS) + "\n")
         for kind, name, number, operator, old, new in drawn:
-            unit, test = UNITS[name]
-            row = [f"M{next_id:02d}", unit, f"rtl/{name}", str(number), kind, operator, old, new,
+            unit, test = units[name]
+            row = [f"{prefix}{next_id:02d}", unit, f"rtl/{name}", str(number), kind, operator, old, new,
                    test]
             table.write("\t".join(row) + "\n")
-            print(f"draw: M{next_id:02d} {name}:{number} {kind} {operator}")
+            print(f"draw: {prefix}{next_id:02d} {name}:{number} {kind} {operator}")
             next_id += 1
     return 0
 

@@ -12,14 +12,13 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 BUILD = pathlib.Path(os.environ.get("BUILD_DIR", ROOT / "build" / "mutants"))
 TIMEOUT_S = 600
 
 
-def read_rows():
+def read_rows(table):
     rows = []
-    for line in TABLE.read_text().splitlines():
+    for line in table.read_text().splitlines():
         if not line or line.startswith("#") or line.startswith("id\t"):
             continue
         fields = line.split("\t")
@@ -28,27 +27,28 @@ def read_rows():
     return rows
 
 
-def read_waivers():
-    if not WAIVERS.exists():
+def read_waivers(table):
+    waivers = table.with_name(table.name.replace("mutants", "waivers"))
+    if not waivers.exists():
         return {}
     waived = {}
-    for line in WAIVERS.read_text().splitlines():
+    for line in waivers.read_text().splitlines():
         if line and not line.startswith("#"):
             mutant, reason = line.split("\t", 1)
             waived[mutant] = reason
     return waived
 
 
-def top_seed(name):
-    """Return the seed that the test list gives a top-level test."""
-    for line in (ROOT / "dv" / "top" / "tests.txt").read_text().splitlines():
+def top_seed(name, bench):
+    """Return the seed that the test list of a bench gives a top-level test."""
+    for line in (ROOT / "dv" / bench / "tests.txt").read_text().splitlines():
         fields = line.split()
         if fields and fields[0] == name:
             return fields[1] if len(fields) > 1 else "1"
     raise ValueError(f"top-level test {name} is not in the test list")
 
 
-def test_command(test, file_list):
+def test_command(test, file_list, outdir):
     """Build the simulator command of a unit or top-level test, as make test runs it."""
     sim = shlex.split(os.environ["SIM"])
     seed_option = os.environ.get("SIM_SEED", "--seed")
@@ -56,8 +56,19 @@ def test_command(test, file_list):
     if kind == "unit":
         return sim + ["-f", str(file_list), f"dv/unit/{name}/tb_{name}.sv", "--top", f"tb_{name}",
                       seed_option, "1"]
+    if kind == "hh":
+        return sim + ["-f", str(file_list), "-f", "formal/gtw_hh_props.f", "-f", "dv/hh_top/tb.f",
+                      "--top", "tb_hh_top", seed_option, top_seed(name, "hh_top"), f"+TEST={name}",
+                      f"+OUTDIR={outdir}"]
     return sim + ["-f", str(file_list), "-f", "formal/gtw_props.f", "-f", "dv/top/tb.f", "--top",
-                  "tb_top", seed_option, top_seed(name), f"+TEST={name}", f"+OUTDIR={BUILD}"]
+                  "tb_top", seed_option, top_seed(name, "top"), f"+TEST={name}", f"+OUTDIR={outdir}"]
+
+
+def base_list(test):
+    """Return the file list of the block that a test builds."""
+    kind, name = test.split(":")
+    engine = kind == "hh" or name.startswith("hh_")
+    return ROOT / "rtl" / ("gtw_hh.f" if engine else "gtw.f")
 
 
 def run_mutant(row):
@@ -79,14 +90,14 @@ def run_mutant(row):
     mutated = work / "rtl" / source.name
     mutated.write_text("".join(lines))
 
-    file_list = work / "gtw.f"
-    entries = (ROOT / "rtl" / "gtw.f").read_text().split()
+    file_list = work / "files.f"
+    entries = base_list(row["test"]).read_text().split()
     file_list.write_text("\n".join(str(mutated) if entry == row["file"] else entry
                                    for entry in entries) + "\n")
 
     log = work / "run.log"
     elab = shlex.split(os.environ["SIM_ELAB"])
-    command = test_command(row["test"], file_list)
+    command = test_command(row["test"], file_list, work)
     build = subprocess.run(elab + command[len(shlex.split(os.environ["SIM"])):], cwd=ROOT,
                            capture_output=True, text=True)
     if build.returncode != 0:
@@ -108,16 +119,17 @@ def run_mutant(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("ids", nargs="*", help="mutant ids to run (default: all)")
     args = parser.parse_args()
 
-    rows = [row for row in read_rows() if not args.ids or row["id"] in args.ids]
+    rows = [row for row in read_rows(args.table) if not args.ids or row["id"] in args.ids]
     if not rows:
         print("mutants: the table has no rows to run")
         return 1
-    waived = read_waivers()
+    waived = read_waivers(args.table)
     BUILD.mkdir(parents=True, exist_ok=True)
-    print(f"mutants: running {len(rows)} deliberate test bugs on {args.jobs} jobs")
+    print(f"mutants: running {len(rows)} deliberate test bugs of {args.table.name} on {args.jobs} jobs")
 
     failures = 0
     counts = {}
