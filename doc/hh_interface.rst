@@ -143,8 +143,8 @@ the engine forms the admission estimate of ``k`` over panes ``q-P+1`` to
 * a key already in the table is left as it is;
 * a new key takes a free entry (the lowest numbered) and counts in
   ``ADMISSIONS``;
-* when the table is full, the key is refused, counted in ``REFUSALS``, and
-  the reports of panes ``q`` to ``q+P`` are marked incomplete.
+* when the table is full, the update is refused, counted in ``REFUSALS``,
+  and the reports of panes ``q`` to ``q+P`` are marked incomplete.
 
 Events of one key that arrive together may be admitted as one update.
 Which keys whose true count is below ``T`` become candidates (because their
@@ -196,9 +196,12 @@ either of these:
 * A refusal of an update of pane ``q`` marks the reports of panes ``q`` to
   ``q+P``.
 * A write to ``THRESHOLD`` that lowers ``T`` marks the reports of every pane
-  from the oldest pane whose report has not been handed over yet (the
-  closed pane waiting for its hand-over, otherwise ``c``) up to pane
-  ``c+P``, where ``c`` is the current pane when the write takes effect.
+  from the oldest pane whose report has not been handed over yet up to pane
+  ``c+P``, where ``c`` is the current pane when the write takes effect. The
+  oldest such pane is the pane handed over in that very cycle, else a
+  closed pane waiting for its hand-over, else ``c``. A report whose
+  hand-over is in the cycle of the write therefore uses the new ``T`` and is
+  marked.
 
 A report that is not marked incomplete lists every key of the guarantee
 that ranks among its first ``K``. A skip-ahead, and an enable that starts a
@@ -217,10 +220,12 @@ cycle in four to the report, and the clear of 512 cells takes at most 2,048
 cycles. The clear is skipped when no cell holds data in that slot. A report
 with an empty copy and a clear slot takes under 64 cycles.
 
-Pane ``c+2`` opens only after the report of pane ``c``. With events arriving
-in time order at ``R`` milliseconds of event time per cycle, events of pane
-``c+2`` never wait when ``(PANE_LEN - LATENESS) / R`` is at least 4,320
-cycles (the report duration plus the close latency).
+Pane ``c+2`` opens only after the report of pane ``c``. The hand-over
+follows a close within 80 cycles once the pane's last queued events have
+been counted. With events arriving in time order at ``R`` milliseconds of
+event time per cycle, events of pane ``c+2`` never wait when
+``(PANE_LEN - LATENESS) / R`` is at least 4,400 cycles (the report duration,
+the close latency and the time to the hand-over).
 
 Skip-ahead
 ~~~~~~~~~~
@@ -236,11 +241,16 @@ candidates. No probe or clear is done.
 Drain
 ~~~~~
 
-Writing ``CTRL.DRAIN`` while the engine is disabled closes the current pane,
-then the next, each with its report, and repeats this while any slot holds
-data. When no slot holds data, ``STATUS.DRAIN_DONE`` rises and the engine is
-idle. A drain writes between one and ``P+1`` reports for the panes that held
-data, and up to ``P`` more for empty panes whose reports clear old slots.
+Writing ``CTRL.DRAIN`` while the engine is disabled closes panes ``c``,
+``c+1``, ``c+2`` and so on, one at a time, each with its report, where ``c``
+is the current pane at the request. A pane is closed only while some slot
+of some cell holds data, judged after the report before it has finished.
+Reports of empty panes are needed too, because each clears an old slot.
+A drain therefore writes at most ``P+1`` reports, and none when no slot
+holds data. When no slot holds data, ``STATUS.DRAIN_DONE`` rises and the
+engine is idle. An enable accepted while a drain runs (a resume, because
+the engine is not idle) ends the drain after the report in progress, and
+DRAIN_DONE stays low.
 
 Output records
 --------------
@@ -317,7 +327,7 @@ Offset        Name                Access  Reset       Description
 0x068         SOURCE_ACTIVE_0     RO      all ones    enabled and active sources 0 to 31
 0x06C         SOURCE_ACTIVE_1     RO      all ones    enabled and active sources 32 to 63
 0x070         THRESHOLD           RW      0x100       ``T``, 1 to 2^32-1
-0x074         TOP_K               RW      32          ``K``, 1 to 32 (5:0)
+0x074         TOP_K               RW      32          ``K``, 1 to the largest ``K`` (5:0)
 0x080+4l      QUEUE_PEAK_l        RO      0           lane ``l`` (0 to 3): byte ``b`` is the peak
                                                       occupancy of its queue for bank ``b``
 0x100+8i      COUNTER_i_LO        RO      0           counter ``i``, bits 31:0
@@ -371,8 +381,9 @@ THRESHOLD and TOP_K can be written at any time:
   during the write may be judged against either value. A report uses the
   ``T`` of its hand-over, for ranking and for eviction. A lower value marks
   reports incomplete as stated above.
-* A TOP_K write whose resulting value is outside 1 to 32 gets SLVERR and
-  changes nothing. A new ``K`` applies from the next hand-over.
+* A TOP_K write whose resulting value is outside 1 to the largest ``K`` of
+  the build (32, in PARAMS_1) gets SLVERR and changes nothing. A new ``K``
+  applies from the next hand-over.
 
 Counters
 ~~~~~~~~
@@ -399,7 +410,7 @@ i    Name                    Counts
 16   BACKPRESSURE_PORT0      cycles with TVALID high and TREADY low on port 0
 17   BACKPRESSURE_PORT1      same, port 1
 18   ADMISSIONS              keys inserted into a candidate table
-19   REFUSALS                keys refused by a full candidate table
+19   REFUSALS                updates refused by a full candidate table
 20   EVICTIONS               keys evicted by a probe
 21   REPORTS                 report-end records written (skips included)
 22   RESULT_RECORDS          result records written
@@ -423,7 +434,7 @@ Late or early event                                     dropped, ``EVENTS_LATE``
 New candidate with a full table                         refused, ``REFUSALS``, reports marked incomplete
 Slot counter at its maximum                             saturates, flag in the result record
 Configuration write unless disabled and idle            SLVERR, no effect
-THRESHOLD of zero, TOP_K outside 1 to 32                SLVERR, no effect
+THRESHOLD of zero, TOP_K outside 1 to the largest K     SLVERR, no effect
 Enable with a refusal reason                            SLVERR, engine stays disabled, STATUS.REFUSE
 Write to a read-only register, unmapped address         SLVERR
 ======================================================  ==================================================
@@ -435,9 +446,14 @@ Requests that meet
   may be admitted as one update.
 * An update and a probe of the same key: ordered in the bank as stated in
   Reports.
-* An update and a slot clear: never on the same slot, because a clear
-  writes the slot of pane ``c-P+1``, which no open pane, mask or later
-  report uses.
+* An update or probe and a slot clear: the clear of report ``c`` starts
+  after the last probe of that report has entered its bank, and pane
+  ``c+2``, the next report and every update that can read the slot come
+  after the clear has finished. The only updates during the clear are of
+  pane ``c+1``, whose slot and admission mask leave out the cleared slot.
+* A THRESHOLD write in the cycle of a hand-over: the report uses the new
+  value, and a lower value marks it incomplete.
+* An enable while a drain runs: the drain ends, as stated in Drain.
 * A THRESHOLD write and an admission in the same cycle: either value.
 * A THRESHOLD or TOP_K write during a report: the report keeps the values
   of its hand-over.

@@ -450,7 +450,11 @@ any bank and cleared when a clear of that slot finishes. It keeps sixteen
 incomplete marks indexed by pane modulo 16. A refusal marks panes ``q`` to
 ``q+P``, a lowered ``T`` marks ``i_oldest_pane`` to ``i_cur_pane + P``, a
 hand-over takes and clears the mark of its pane, and a skip or a load
-(``i_restart``) clears every mark. The reporter drives the output stream
+(``i_restart``) clears every mark. A hand-over takes its mark together with
+any mark set in the same cycle, and a clear of every mark wins over a set
+in the same cycle. The top level gives ``i_oldest_pane`` as the pane handed
+over in that cycle, else a pane waiting for its hand-over, else the current
+pane. The reporter drives the output stream
 from one register that holds its record while TREADY is low.
 
 Registers (``gtw_hh_regs``)
@@ -461,4 +465,5 @@ with the engine's map. It also holds ``P``, the weight select, ``T`` and
 ``K``, checks their writes, and pulses ``o_threshold_lowered`` when a
 THRESHOLD write lowers ``T``. It repeats the drain request to window control
 while ``i_has_data`` is high after window control reports a drain done, and
-raises STATUS.DRAIN_DONE only when no slot holds data.
+raises STATUS.DRAIN_DONE only when no slot holds data. An accepted enable
+ends the repetition.

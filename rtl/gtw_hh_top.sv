@@ -502,7 +502,8 @@ module gtw_hh_top
     .i_cnt_incr          (cnt_incr)
   );
 
-  // Aggregate busy state and the oldest pane not yet handed to the reporter
+  // Aggregate busy state and the oldest pane not yet handed to the reporter, counting one handed
+  // over in this cycle
   // Every slot counts as data of both parities, so a skip or an idle block needs every slot clear.
   always_comb begin
     parity_busy = xbar_parity_busy;
@@ -521,6 +522,9 @@ module gtw_hh_top
       if (table_state[p] == TABLE_DRAINING) begin
         oldest_pane = parity_window[p];
       end
+    end
+    if (flush_start) begin
+      oldest_pane = flush_window;
     end
   end
 
