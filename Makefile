@@ -12,6 +12,11 @@ FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 HH_F := rtl/gtw_hh.f
 HH_TOP := gtw_hh_top
+HH_LINT_WAIVERS := rtl/gtw_hh_lint.vlt
+# The engine uses part of Gigha-TWA's package and leaves open the outputs of shared units it does
+# not need, so slang's unused-package and empty-output warnings are off for the engine alone.
+HH_SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef \
+  -Wno-unused-package-subroutine -Wno-empty-output-connection
 
 # Steps of make ci, in order
 CI_STEPS := lint test elab mutants coverage formal
@@ -50,8 +55,8 @@ lint: | $(BUILD)
 	verilator --lint-only -Wall --top-module gtw_layout_top $(LINT_WAIVERS) -f layout/gtw_layout.f
 	slang --quiet -Weverything -Werror --top gtw_layout_top -f layout/gtw_layout.f
 	@echo "lint: heavy-hitter engine, full size"
-	verilator --lint-only -Wall --top-module $(HH_TOP) $(LINT_WAIVERS) -f $(HH_F)
-	slang --quiet -Weverything -Werror --top $(HH_TOP) -f $(HH_F)
+	verilator --lint-only -Wall --top-module $(HH_TOP) $(HH_LINT_WAIVERS) -f $(HH_F)
+	slang --quiet -Weverything -Werror $(HH_SLANG_WAIVERS) --top $(HH_TOP) -f $(HH_F)
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)

@@ -40,6 +40,8 @@ package gtw_hh_pkg;
       32'h27B70A85, 32'h2E1B2138, 32'h4D2C6DFC, 32'h53380D13}
   };
 
+  // Only the low bits of the row number select a row.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ROW_HASH_BITS-1:0] row_hash(input int unsigned row,
                                                         input logic [KEY_W-1:0] key);
     logic [ROW_HASH_BITS-1:0] index;
@@ -48,6 +50,7 @@ package gtw_hh_pkg;
     end
     return index;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slots from pane P to pane P+COUNT-1, as a mask over the eight slots
   function automatic logic [SLOTS-1:0] pane_mask(input logic [SLOT_W-1:0] first_slot,

@@ -74,11 +74,6 @@ module gtw_hh_top
   bounds_t                                    bounds;
   logic [1:0]                                 table_open;
   logic [1:0][1:0]                            table_state;
-  // Slot clears need no ownership, and a pane's slot follows its index, not the release pulse.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]                                 flush_owns;
-  logic [1:0]                                 table_release;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0][WINDOW_W-1:0]                   parity_window;
   logic                                       freeze;
   logic                                       ingest_open;
@@ -86,10 +81,6 @@ module gtw_hh_top
   logic                                       ctrl_idle;
   logic                                       drain_done;
   logic                                       flush_start;
-  // The reporter takes the pane index, which carries the parity.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       flush_parity;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [WINDOW_W-1:0]                        flush_window;
   logic [TIME_W-1:0]                          flush_window_start;
   logic [31:0]                                flush_windows_covered;
@@ -112,11 +103,6 @@ module gtw_hh_top
   logic [NUM_LANES-1:0][BANK_BITS-1:0]        enq_bank;
   queue_entry_t [NUM_LANES-1:0]               enq_entry;
   logic [NUM_LANES-1:0][NUM_BANKS-1:0]        enq_ready;
-  // Late and early events are dropped here and counted by the lane, so the side entries go nowhere.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_LANES-1:0]                       side_valid;
-  side_entry_t [NUM_LANES-1:0]                side_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LANES-1:0]                       wm_valid;
   logic [NUM_LANES-1:0][SOURCE_W-1:0]         wm_source;
   logic [NUM_LANES-1:0][TIME_W-1:0]           wm_time;
@@ -218,6 +204,7 @@ module gtw_hh_top
   end
 
   // Lane classifiers and queues
+  // Late and early events are dropped and only counted, so the side entries are left open.
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     gtw_lane_classifier #(
       .NUM_BANKS    (NUM_BANKS),
@@ -238,8 +225,8 @@ module gtw_hh_top
       .o_enq_bank         (enq_bank[l]),
       .o_enq_entry        (enq_entry[l]),
       .i_enq_ready        (enq_ready[l]),
-      .o_side_valid       (side_valid[l]),
-      .o_side_entry       (side_entry[l]),
+      .o_side_valid       (),
+      .o_side_entry       (),
       .o_wm_valid         (wm_valid[l]),
       .o_wm_source        (wm_source[l]),
       .o_wm_time          (wm_time[l]),
@@ -359,6 +346,7 @@ module gtw_hh_top
   );
 
   // Window control, one window per pane
+  // Slots need no table ownership, and the reporter takes the parity with the pane index.
   gtw_window_ctrl #(
     .NUM_LANES(NUM_LANES)
   ) u_window_ctrl (
@@ -379,8 +367,8 @@ module gtw_hh_top
     .o_bounds                (bounds),
     .o_table_open            (table_open),
     .o_table_state           (table_state),
-    .o_flush_owns            (flush_owns),
-    .o_release               (table_release),
+    .o_flush_owns            (),
+    .o_release               (),
     .o_parity_window         (parity_window),
     .o_freeze                (freeze),
     .o_ingest_open           (ingest_open),
@@ -388,7 +376,7 @@ module gtw_hh_top
     .o_idle                  (ctrl_idle),
     .o_drain_done            (drain_done),
     .o_flush_start           (flush_start),
-    .o_flush_parity          (flush_parity),
+    .o_flush_parity          (),
     .o_flush_window          (flush_window),
     .o_flush_window_start    (flush_window_start),
     .o_flush_windows_covered (flush_windows_covered),
