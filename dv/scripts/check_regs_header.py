@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
-"""Check the C register header against the register tables of the interface specification."""
+"""Check the C register headers against the register tables of their interface specifications."""
 
-import argparse
 import ast
 import operator
 import re
@@ -9,6 +8,17 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+GTW_DOC = ROOT / "doc" / "interface.rst"
+HH_DOC = ROOT / "doc" / "hh_interface.rst"
+
+# Specification, header, macro prefix, and the section holding each field table. The engine's
+# specification keeps the CTRL bits of Gigha-TWA and gives no table of its own for them.
+PAIRS = [
+    (GTW_DOC, ROOT / "include" / "gtw_regs.h", "GTW_",
+     [("CTRL", GTW_DOC, "CTRL"), ("STATUS", GTW_DOC, "STATUS")]),
+    (HH_DOC, ROOT / "include" / "gtw_hh_regs.h", "GTW_HH_",
+     [("CTRL", GTW_DOC, "CTRL"), ("STATUS", HH_DOC, "CTRL and STATUS")]),
+]
 HEADING_CHARS = "=-~^\"'`#*+.:_"
 BORDER = re.compile(r"^=+( +=+)*\s*$")
 
@@ -77,10 +87,13 @@ def strip_literals(text):
     return text.replace("``", "")
 
 
-def parse_document(path):
+def register_section(path):
+    return section(path.read_text().splitlines(), "Registers")
+
+
+def parse_document(path, prefix, fields):
     """Return the expected definitions: name -> value, or name -> (index, function of index)."""
-    lines = path.read_text().splitlines()
-    regs = section(lines, "Registers")
+    regs = register_section(path)
     expected = {}
 
     # Counter indices
@@ -89,9 +102,9 @@ def parse_document(path):
     for row in rows:
         index = int(row[0])
         counter_indices.append(index)
-        expected[f"GTW_COUNTER_{row[1]}"] = index
+        expected[f"{prefix}COUNTER_{row[1]}"] = index
     if counter_indices:
-        expected["GTW_COUNTER_NUM"] = len(counter_indices)
+        expected[f"{prefix}COUNTER_NUM"] = len(counter_indices)
     print(f"document: {len(counter_indices)} counters")
 
     # Register map
@@ -111,23 +124,23 @@ def parse_document(path):
                 indices = counter_indices
             else:
                 raise ValueError(f"no index range for {name}")
-            expected[f"GTW_{macro}_OFFSET"] = (
+            expected[f"{prefix}{macro}_OFFSET"] = (
                 indices, lambda k, base=base, stride=stride: base + stride * k)
         else:
-            expected[f"GTW_{name}_OFFSET"] = int(offset, 16)
+            expected[f"{prefix}{name}_OFFSET"] = int(offset, 16)
         if name == "ID":
-            expected["GTW_ID_VALUE"] = int(reset, 16)
+            expected[f"{prefix}ID_VALUE"] = int(reset, 16)
     print(f"document: {len(rows)} register rows")
 
     # CTRL and STATUS fields
-    for reg in ("CTRL", "STATUS"):
-        header, rows = first_table(section(regs, reg))
+    for reg, field_doc, title in fields:
+        header, rows = first_table(section(register_section(field_doc), title))
         for row in rows:
             bits = [int(b) for b in row[0].split(":")]
             msb, lsb = max(bits), min(bits)
-            expected[f"GTW_{reg}_{row[1]}_SHIFT"] = lsb
-            expected[f"GTW_{reg}_{row[1]}_MASK"] = ((1 << (msb - lsb + 1)) - 1) << lsb
-        print(f"document: {len(rows)} {reg} fields")
+            expected[f"{prefix}{reg}_{row[1]}_SHIFT"] = lsb
+            expected[f"{prefix}{reg}_{row[1]}_MASK"] = ((1 << (msb - lsb + 1)) - 1) << lsb
+        print(f"document: {len(rows)} {reg} fields from {field_doc.name}")
     return expected
 
 
@@ -200,16 +213,12 @@ def parse_header(path):
     return found
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--doc", type=Path, default=ROOT / "doc" / "interface.rst")
-    parser.add_argument("--header", type=Path, default=ROOT / "include" / "gtw_regs.h")
-    args = parser.parse_args()
-
-    print(f"reading {args.doc.name} and {args.header.name}")
+def check_pair(doc, header, prefix, fields):
+    """Compare one header with its specification and return 0 when they agree."""
+    print(f"reading {doc.name} and {header.name}")
     try:
-        expected = parse_document(args.doc)
-        actual = parse_header(args.header)
+        expected = parse_document(doc, prefix, fields)
+        actual = parse_header(header)
     except (OSError, ValueError, SyntaxError) as err:
         print(f"FAIL: {err}")
         return 1
@@ -257,6 +266,14 @@ def main():
 
     print(f"{compared} values compared, {failures} mismatches")
     return 1 if failures or compared == 0 else 0
+
+
+def main():
+    failed = [header.name for doc, header, prefix, fields in PAIRS
+              if check_pair(doc, header, prefix, fields)]
+    print(f"headers: {len(PAIRS) - len(failed)} of {len(PAIRS)} agree with their specifications"
+          + (f", {', '.join(failed)} not" if failed else ""))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
