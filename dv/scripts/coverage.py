@@ -22,7 +22,9 @@ class ReportError(Exception):
 
 
 def unit_benches():
-    return sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/tb_*.sv"))
+    """Return Gigha-TWA's unit benches; those of the heavy-hitter engine start with hh_."""
+    return sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/tb_*.sv")
+                  if not path.parent.name.startswith("hh_"))
 
 
 def top_tests():
