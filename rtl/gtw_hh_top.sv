@@ -77,6 +77,7 @@ module gtw_hh_top
   logic [1:0][WINDOW_W-1:0]                   parity_window;
   logic                                       freeze;
   logic                                       ingest_open;
+  logic                                       port_accept;
   logic                                       tracker_restart;
   logic                                       ctrl_idle;
   logic                                       drain_done;
@@ -182,12 +183,17 @@ module gtw_hh_top
   logic                                       ingest_stall;
   logic [CNT_NUM_W-1:0][CNT_INCR_W-1:0]       cnt_incr;
 
+  // Keep the ports closed in the cycle of an enable. Window control still shows the old boundaries
+  // as valid then, and an enable from idle reloads them in the next cycles, so TREADY would rise for
+  // one cycle and fall again.
+  assign port_accept = ingest_open && !enable_set;
+
   // Port ingest
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     gtw_port_rx u_port_rx (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_accept       (ingest_open),
+      .i_accept       (port_accept),
       .i_tdata        (i_s_axis_tdata[p]),
       .i_tkeep        (i_s_axis_tkeep[p]),
       .i_tlast        (i_s_axis_tlast[p]),
