@@ -18,6 +18,9 @@ package gtw_hh_tb_pkg;
   localparam longint unsigned HANDOVER_SLACK = 2;
   localparam longint unsigned HANDOVER_LATENCY = 80;
   localparam longint unsigned QUEUE_DRAIN_SLACK = 100;
+  localparam longint unsigned REPORT_LIMIT = 4_096;
+  localparam longint unsigned EMPTY_REPORT_LIMIT = 64;
+  localparam int unsigned HEAD_WAIT_TOTAL_LIMIT = 11;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // Row hash matrix
@@ -273,6 +276,7 @@ package gtw_hh_tb_pkg;
     bit scan;
     longint unsigned cycle;
     longint unsigned done_cycle = NEVER;
+    bit held = 0;
     longint unsigned thresholds[$];
     longint unsigned top_ks[$];
     int copy_bound = -1;
@@ -337,6 +341,11 @@ package gtw_hh_tb_pkg;
     longint unsigned out_skips;
     longint unsigned out_drain_reports;
     longint unsigned report_cycles_max;
+    longint unsigned ready_report_cycles_max;
+    int unsigned reports_timed;
+    int unsigned reports_held;
+    longint unsigned last_not_ready;
+    bit held_logged;
     longint unsigned handover_latency_max;
     bit listed_keys[bit [31:0]];
     bit must_marks[longint];
@@ -363,6 +372,11 @@ package gtw_hh_tb_pkg;
       top_k_log.restart(0, HH_TOP_K_RESET);
     endfunction
 
+    // The event file of the group-by check has one item per line, each with the cycle of its
+    // observation: run ORIGIN PANE_LEN LATENESS P WEIGHT_SEL, threshold CYCLE T, topk CYCLE K,
+    // event CYCLE TYPE AD TIME, preload CYCLE BANK ROW CELL SLOT VALUE, close CYCLE PANE,
+    // handover CYCLE PANE SCAN, done CYCLE, held CYCLE, record CYCLE HEX, counters C0 ... C23,
+    // and end or abort. A held line is the first cycle with report TREADY low after a hand-over.
     function void open_log(string path);
       file_handle = $fopen(path, "w");
       if (file_handle == 0) tb_error($sformatf("cannot open the event file %s", path));
@@ -434,6 +448,11 @@ package gtw_hh_tb_pkg;
       out_skips = 0;
       out_drain_reports = 0;
       report_cycles_max = 0;
+      ready_report_cycles_max = 0;
+      reports_timed = 0;
+      reports_held = 0;
+      last_not_ready = NEVER;
+      held_logged = 0;
       handover_latency_max = 0;
       listed_keys.delete();
       must_marks.delete();
@@ -655,9 +674,12 @@ package gtw_hh_tb_pkg;
     endfunction
 
     // A slot value written straight into the sketch RAM of an open pane before its events
-    function void preload(longint pane, int unsigned bank, int unsigned row, int unsigned cell_index,
-                          longint unsigned value);
+    function void preload(longint unsigned cycle, longint pane, int unsigned bank, int unsigned row,
+                          int unsigned cell_index, longint unsigned value);
       int unsigned id = cell_id(bank, row, cell_index);
+      longint slot = pane % longint'(HH_SLOTS);
+      if (slot < 0) slot += longint'(HH_SLOTS);
+      log_line($sformatf("preload %0d %0d %0d %0d %0d %0d", cycle, bank, row, cell_index, slot, value));
       cell_lo[pane][id] = value;
       cell_hi[pane][id] = value;
       if (value != 0) begin
@@ -706,6 +728,7 @@ package gtw_hh_tb_pkg;
       hh_handover item = new();
       if (!active) return;
       log_line($sformatf("handover %0d %0d %0d", cycle, pane, scan));
+      held_logged = 0;
       if (handovers.size() > dones_matched)
         tb_error($sformatf("cycle %0d: hand-over of pane %0d while the report of pane %0d runs", cycle, pane,
                            handovers[dones_matched].pane));
@@ -749,15 +772,40 @@ package gtw_hh_tb_pkg;
     endfunction
 
     function void note_report_done(longint unsigned cycle);
+      hh_handover item;
+      longint unsigned since;
       if (!active) return;
       if (dones_matched >= handovers.size()) begin
         tb_error($sformatf("cycle %0d: report done without a hand-over", cycle));
         return;
       end
-      handovers[dones_matched].done_cycle = cycle;
-      if (cycle - handovers[dones_matched].cycle > report_cycles_max)
-        report_cycles_max = cycle - handovers[dones_matched].cycle;
+      log_line($sformatf("done %0d", cycle));
+      item = handovers[dones_matched];
+      since = (dones_matched > 0) ? handovers[dones_matched - 1].cycle : run_cycle;
+      item.done_cycle = cycle;
+      if (cycle - item.cycle > report_cycles_max) report_cycles_max = cycle - item.cycle;
       dones_matched++;
+
+      // The bound holds only for a report whose output was ready since the hand-over before it
+      item.held = last_not_ready != NEVER && last_not_ready >= since;
+      if (item.held) begin
+        reports_held++;
+        return;
+      end
+      reports_timed++;
+      if (cycle - item.cycle > ready_report_cycles_max) ready_report_cycles_max = cycle - item.cycle;
+      if (cycle - item.cycle > REPORT_LIMIT)
+        tb_error($sformatf("cycle %0d: the report of pane %0d took %0d cycles from its hand-over, above %0d", cycle,
+                           item.pane, cycle - item.cycle, REPORT_LIMIT));
+    endfunction
+
+    // Report TREADY once per cycle: the first cycle it is low after each hand-over goes to the event file
+    function void note_sink(longint unsigned cycle, bit ready);
+      if (!active || ready) return;
+      last_not_ready = cycle;
+      if (held_logged) return;
+      log_line($sformatf("held %0d", cycle));
+      held_logged = 1;
     endfunction
 
     // A full candidate table allows refusals of updates of the open panes

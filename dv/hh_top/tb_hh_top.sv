@@ -106,6 +106,167 @@ module tb_hh_top;
     assign probe_cand_valid[bank] = HH_CANDIDATES'(u_dut.g_bank[bank].u_bank.o_cand_valid);
   end
 
+  // Lane queues, crossbar and bank holds
+  localparam int unsigned QUEUE_ENTRY_W = 86;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0] probe_head_valid;
+  logic [NUM_LANES-1:0][NUM_BANKS-1:0] probe_pop;
+  logic [QUEUE_ENTRY_W-1:0] probe_head[NUM_LANES][NUM_BANKS];
+  int unsigned probe_occupancy[NUM_LANES][NUM_BANKS];
+  logic [NUM_BANKS-1:0] probe_hold;
+
+  assign probe_hold = NUM_BANKS'(u_dut.hold);
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_queue_probe
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      assign probe_head_valid[lane][bank] = u_dut.g_lane[lane].u_queues.o_head_valid[bank];
+      assign probe_pop[lane][bank] = u_dut.u_xbar.o_pop[lane][bank];
+      always_comb probe_head[lane][bank] = QUEUE_ENTRY_W'(u_dut.g_lane[lane].u_queues.o_head[bank]);
+      always_comb probe_occupancy[lane][bank] = int'(u_dut.g_lane[lane].u_queues.o_occupancy[bank]);
+    end
+  end
+
+  // Fairness, head wait and queue occupancy at the observation points
+  bit fairness_on = 0;
+  bit head_checked = 0;
+  bit [31:0] first_head_key = '0;
+  int unsigned fair_spread_max = 0;
+  int unsigned head_wait_max = 0;
+  int unsigned head_total_max = 0;
+  int unsigned fairness_errors = 0;
+  longint unsigned fairness_cycles = 0;
+  longint unsigned held_cycles[NUM_BANKS];
+  longint unsigned busy_cycles[NUM_BANKS];
+  longint unsigned backlog_cycles[NUM_BANKS];
+  int unsigned occupancy_peak[NUM_LANES][NUM_BANKS];
+  longint unsigned served_records[NUM_LANES][NUM_BANKS];
+  int unsigned head_age[NUM_LANES][NUM_BANKS];
+  int unsigned head_unheld_age[NUM_LANES][NUM_BANKS];
+  longint pair_diff[NUM_BANKS][NUM_LANES][NUM_LANES];
+  longint pair_max[NUM_BANKS][NUM_LANES][NUM_LANES];
+  longint pair_min[NUM_BANKS][NUM_LANES][NUM_LANES];
+
+  // A head entry holds the key in its top bits and the impressions and clicks at bits 36:33
+  function automatic int unsigned head_records(bit [QUEUE_ENTRY_W-1:0] entry);
+    return entry[36:35] + entry[34:33];
+  endfunction
+
+  function automatic bit [31:0] head_key(bit [QUEUE_ENTRY_W-1:0] entry);
+    return entry[QUEUE_ENTRY_W-1-:32];
+  endfunction
+
+  function automatic void fairness_error(string message);
+    fairness_errors++;
+    if (fairness_errors <= 5) tb_error($sformatf("cycle %0d: %s", cycle + 1, message));
+  endfunction
+
+  function automatic void fairness_clear();
+    fair_spread_max = 0;
+    head_wait_max = 0;
+    head_total_max = 0;
+    fairness_cycles = 0;
+    foreach (held_cycles[bank]) begin
+      held_cycles[bank] = 0;
+      busy_cycles[bank] = 0;
+      backlog_cycles[bank] = 0;
+    end
+    foreach (served_records[lane, bank]) begin
+      served_records[lane][bank] = 0;
+      head_age[lane][bank] = 0;
+      head_unheld_age[lane][bank] = 0;
+    end
+    foreach (pair_diff[bank, first, second]) begin
+      pair_diff[bank][first][second] = 0;
+      pair_max[bank][first][second] = 0;
+      pair_min[bank][first][second] = 0;
+    end
+  endfunction
+
+  function automatic void fairness_sample();
+    int unsigned served[NUM_LANES][NUM_BANKS];
+    if (!rst_n) return;
+    foreach (occupancy_peak[lane, bank])
+      if (probe_occupancy[lane][bank] > occupancy_peak[lane][bank])
+        occupancy_peak[lane][bank] = probe_occupancy[lane][bank];
+    if (!fairness_on) return;
+
+    // Confirm the key position on the first served head
+    if (!head_checked) begin
+      foreach (served[lane, bank]) begin
+        if (!head_checked && probe_pop[lane][bank] && probe_head_valid[lane][bank]) begin
+          head_checked = 1;
+          if (head_key(probe_head[lane][bank]) != first_head_key)
+            tb_error($sformatf("queue head %h does not hold the key %h in its top bits", probe_head[lane][bank],
+                               first_head_key));
+        end
+      end
+      if (!head_checked) return;
+    end
+    fairness_cycles++;
+
+    // Records served, held cycles and head wait, in all and without the held cycles
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      bit busy = 0;
+      bit backlog = 0;
+      if (probe_hold[bank]) held_cycles[bank]++;
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        served[lane][bank] = 0;
+        if (probe_pop[lane][bank]) busy = 1;
+        if (probe_head_valid[lane][bank]) backlog = 1;
+        if (probe_pop[lane][bank] && !probe_head_valid[lane][bank])
+          fairness_error($sformatf("lane %0d bank %0d popped without a head", lane, bank));
+        if (!probe_head_valid[lane][bank]) begin
+          head_age[lane][bank] = 0;
+          head_unheld_age[lane][bank] = 0;
+        end else if (probe_pop[lane][bank]) begin
+          served[lane][bank] = head_records(probe_head[lane][bank]);
+          served_records[lane][bank] += served[lane][bank];
+          if (head_unheld_age[lane][bank] > head_wait_max) head_wait_max = head_unheld_age[lane][bank];
+          if (head_age[lane][bank] > head_total_max) head_total_max = head_age[lane][bank];
+          head_age[lane][bank] = 0;
+          head_unheld_age[lane][bank] = 0;
+        end else begin
+          head_age[lane][bank]++;
+          if (!probe_hold[bank]) head_unheld_age[lane][bank]++;
+          if (head_unheld_age[lane][bank] == HEAD_WAIT_LIMIT + 1)
+            fairness_error($sformatf("the head of lane %0d bank %0d waits more than %0d unheld cycles", lane, bank,
+                                     HEAD_WAIT_LIMIT));
+          if (head_age[lane][bank] == HEAD_WAIT_TOTAL_LIMIT + 1)
+            fairness_error($sformatf("the head of lane %0d bank %0d waits more than %0d cycles", lane, bank,
+                                     HEAD_WAIT_TOTAL_LIMIT));
+        end
+      end
+      if (busy) busy_cycles[bank]++;
+      if (backlog) backlog_cycles[bank]++;
+      if (busy && probe_hold[bank]) fairness_error($sformatf("bank %0d serves a queue head in a held cycle", bank));
+    end
+
+    // Spread between lanes that stay backlogged together; the largest difference over any
+    // interval inside a common backlog is the running sum less its running minimum or maximum
+    foreach (pair_diff[bank, first, second]) begin
+      longint diff;
+      int unsigned spread;
+      if (second <= first) continue;
+      if (!probe_head_valid[first][bank] || !probe_head_valid[second][bank]) begin
+        pair_diff[bank][first][second] = 0;
+        pair_max[bank][first][second] = 0;
+        pair_min[bank][first][second] = 0;
+        continue;
+      end
+      pair_diff[bank][first][second] += longint'(served[first][bank]) - longint'(served[second][bank]);
+      diff = pair_diff[bank][first][second];
+      if (diff > pair_max[bank][first][second]) pair_max[bank][first][second] = diff;
+      if (diff < pair_min[bank][first][second]) pair_min[bank][first][second] = diff;
+      spread = int'(diff - pair_min[bank][first][second]);
+      if (pair_max[bank][first][second] - diff > longint'(spread)) spread = int'(pair_max[bank][first][second] - diff);
+      if (spread > fair_spread_max) begin
+        if (spread > FAIR_SPREAD_LIMIT && fair_spread_max <= FAIR_SPREAD_LIMIT)
+          fairness_error($sformatf("lanes %0d and %0d of bank %0d differ by %0d records served", first, second, bank,
+                                   spread));
+        fair_spread_max = spread;
+      end
+    end
+  endfunction
+
   // Test state
   string test_name = "";
   string out_dir = ".";
@@ -123,6 +284,7 @@ module tb_hh_top;
   bit source_pending[NUM_PORTS] = '{0, 0};
   bit source_fire[NUM_PORTS] = '{0, 0};
   longint unsigned backpressure_cycles[NUM_PORTS] = '{0, 0};
+  longint unsigned valid_cycles[NUM_PORTS] = '{0, 0};
   longint unsigned last_fire_cycle[NUM_PORTS] = '{0, 0};
 
   // Output sink settings and state
@@ -225,6 +387,7 @@ module tb_hh_top;
       tb_error($sformatf("cycle %0d: TREADY or TVALID unknown after reset", cycle));
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       source_fire[port] = s_tvalid[port] && s_tready[port];
+      if (s_tvalid[port] && ingest_on) valid_cycles[port]++;
       if (s_tvalid[port] && !s_tready[port]) backpressure_cycles[port]++;
       if (source_fire[port]) begin
         last_fire_cycle[port] = cycle + 1;
@@ -240,7 +403,9 @@ module tb_hh_top;
       model.observe_output(cycle + 1, m_tdata);
     end
     model.note_cycle(cycle + 1, ingest_on && !s_tready[0], ingest_on && !s_tready[1]);
+    model.note_sink(cycle + 1, m_tready);
     observe_engine(cycle + 1);
+    fairness_sample();
   end
 
   // Report TVALID and TDATA must hold until TREADY
@@ -743,11 +908,12 @@ module tb_hh_top;
       for (int unsigned row = 0; row < HH_ROWS; row++) begin
         if (!rows[row]) continue;
         preload_requests.push_back('{bank, row, cell_of(row, key), int'(pane % HH_SLOTS), 32'(value)});
-        model.preload(pane, bank, row, cell_of(row, key), value);
         count++;
       end
       @(negedge clk);
       ->preload_now;
+      foreach (preload_requests[index])
+        model.preload(cycle, pane, bank, preload_requests[index].row, preload_requests[index].cell_index, value);
       @(negedge clk);
       if (preload_written - written != count || preload_mismatches != 0)
         tb_error($sformatf("preload of ad %0d wrote %0d of %0d slots (%0d read back wrong)", key,
@@ -796,7 +962,11 @@ module tb_hh_top;
   endtask
 
   function automatic void clear_measurements();
-    foreach (backpressure_cycles[port]) backpressure_cycles[port] = 0;
+    foreach (backpressure_cycles[port]) begin
+      backpressure_cycles[port] = 0;
+      valid_cycles[port] = 0;
+    end
+    foreach (occupancy_peak[lane, bank]) occupancy_peak[lane][bank] = 0;
     valid_peak = 0;
   endfunction
 

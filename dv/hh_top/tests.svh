@@ -221,6 +221,9 @@ endfunction
 `include "test_basic.svh"
 `include "test_panes.svh"
 `include "test_reports.svh"
+`include "test_rate.svh"
+`include "test_storm.svh"
+`include "test_review.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -240,6 +243,16 @@ task automatic run_named_test(string name);
     "saturation": test_saturation();
     "output_backpressure": test_output_backpressure();
     "p_sweep": test_p_sweep();
+    "line_rate_uniform": test_line_rate_uniform();
+    "line_rate_zipf": test_line_rate_zipf();
+    "storm": test_storm();
+    "report_duration": test_report_duration();
+    "review_own_pane_admission": test_review_own_pane_admission();
+    "review_skip_slots": test_review_skip_slots();
+    "review_refusal_marks": test_review_refusal_marks();
+    "review_evict_readmit": test_review_evict_readmit();
+    "review_threshold_lowered": test_review_threshold_lowered();
+    "review_drain_enable": test_review_drain_enable();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

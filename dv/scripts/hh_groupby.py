@@ -1,5 +1,28 @@
 #!/usr/bin/env python3
-"""Heavy-hitter report check of a top-level event file."""
+"""Heavy-hitter report check of a top-level event file.
+
+The testbench writes one line per item, each with the cycle of the observation point:
+
+    run ORIGIN PANE_LEN LATENESS P WEIGHT_SEL   an enable from idle starts a run
+    threshold CYCLE VALUE                       T from this cycle on (the write response)
+    topk CYCLE VALUE                            K from this cycle on
+    event CYCLE TYPE AD TIME                    an accepted impression or click
+    preload CYCLE BANK ROW CELL SLOT VALUE      a slot counter written straight into the sketch RAM
+    close CYCLE PANE                            the current pane moved past PANE
+    handover CYCLE PANE SCAN                    a report (SCAN 1) or skip (SCAN 0) was handed over
+    done CYCLE                                  the report or skip handed over last has finished
+    held CYCLE                                  first cycle with report TREADY low since the last hand-over
+    record CYCLE HEX                            one output record, 64 hex digits
+    counters C0 ... C23                         the counters read on the idle engine
+    end | abort                                 the run was checked, or was cut by a reset
+
+A preload sets its slot at that cycle, for the one pane from c-5 to c+2 that uses the slot, where c
+is the current pane. Events counted later add to it, and events counted earlier are lost.
+
+A report must take at most 4,096 cycles from its hand-over to its done line when the output was
+always ready. The bench drives random TREADY in some tests, so a report is exempt from the bound
+when a held line falls between the hand-over before it and its done line.
+"""
 
 import random
 import sys
@@ -20,6 +43,9 @@ TOPK_MAX = 32
 CODES = BANKS * ROWS * CELLS
 CLOSE_LATENCY = 224
 CLEAR_CYCLES = 2048 + 64
+REPORT_LIMIT = 4096
+DONE_SLACK = 2
+PRELOAD_SLACK = 16
 REGISTER_SLACK = 4
 LANE_DEPTH = 8
 NEVER = 1 << 62
@@ -46,17 +72,19 @@ ROW_MATRIX = [
 ]
 
 HEX_DIGITS = set("0123456789abcdefABCDEF")
-LINE_FIELDS = {"run": 5, "event": 4, "close": 2, "handover": 3, "threshold": 2, "topk": 2, "record": 2,
-               "counters": COUNTERS, "end": 0, "abort": 0}
+LINE_FIELDS = {"run": 5, "event": 4, "preload": 6, "close": 2, "handover": 3, "done": 1, "held": 1, "threshold": 2,
+               "topk": 2, "record": 2, "counters": COUNTERS, "end": 0, "abort": 0}
+LISTS = ("event", "preload", "close", "handover", "done", "held", "threshold", "topk", "record")
 
 
 class Run:
     def __init__(self, index, values):
         self.index = index
         self.origin, self.length, self.lateness, self.panes, self.weight_sel = values
-        self.lists = {tag: [] for tag in ("event", "close", "handover", "threshold", "topk", "record")}
+        self.lists = {tag: [] for tag in LISTS}
         self.counters = None
         self.ending = None
+        self.timed, self.exempt = [], 0
 
 
 class Result:
@@ -68,7 +96,7 @@ class Result:
 
 class Report:
     def __init__(self, cycle, value, results):
-        self.cycle, self.results, self.handover = cycle, results, None
+        self.cycle, self.results, self.handover, self.done = cycle, results, None, None
         flags = field(value, 8, 8)
         self.skip, self.incomplete = bool(flags & FLAG_SKIP), bool(flags & FLAG_INCOMPLETE)
         self.count, self.pane, self.above = field(value, 16, 8), field(value, 32, 32), field(value, 64, 32)
@@ -230,7 +258,7 @@ def classify(run, close_cycle, release, cycle, pane):
         "counted": (pane >= last) & (pane <= first + 2),
         "counted_max": (pane >= first) & (pane <= last + 2),
         "late": pane < first, "late_max": pane < last,
-        "early": pane >= last + 3, "early_max": pane >= first + 3,
+        "early": pane >= last + 3, "early_max": pane >= first + 3, "latest": latest,
     }
 
 
@@ -245,14 +273,35 @@ def check_timeline(run, reports, fail):
     if len(run.lists["handover"]) != len(reports):
         fail(f"{len(run.lists['handover'])} hand-overs for {len(reports)} report-ends")
 
-    # Pair hand-overs with report-ends and bound the release of every pane
+    # Pair every hand-over with the done line after it, and bound the time between them
+    handovers = [cycle for cycle, _, _ in run.lists["handover"]]
+    dones = [cycle for cycle, in run.lists["done"]]
+    held = np.array([cycle for cycle, in run.lists["held"]], dtype=np.int64)
+    if len(dones) != len(handovers):
+        fail(f"{len(dones)} done lines for {len(handovers)} hand-overs")
+    timed, exempt = [], 0
+    for index, (handed, done) in enumerate(zip(handovers, dones)):
+        following = handovers[index + 1] if index + 1 < len(handovers) else NEVER
+        if not handed < done <= following:
+            fail(f"done at cycle {done} does not fall after the hand-over at cycle {handed} and by the next one")
+        since = handovers[index - 1] if index else -1
+        if np.any((held >= since) & (held <= done)):
+            exempt += 1
+            continue
+        timed.append(done - handed)
+        if done - handed > REPORT_LIMIT:
+            fail(f"the report handed over at cycle {handed} takes {done - handed} cycles to its done line with the "
+                 f"output always ready, above {REPORT_LIMIT}")
+
+    # Pair hand-overs with report-ends and take the release of every pane from its done line
     release = np.full(closed + 1, NEVER, dtype=np.int64)
-    for report, (cycle, pane, scan) in zip(reports, run.lists["handover"]):
+    for index, (report, (cycle, pane, scan)) in enumerate(zip(reports, run.lists["handover"])):
         last = min(report.pane + report.covered, closed) - 1
         if pane != report.pane or scan != (not report.skip) or report.pane >= closed:
             fail(f"hand-over of pane {pane} (scan {scan}) does not match the report-end of pane {report.pane}")
             continue
         report.handover = cycle
+        report.done = dones[index] if index < len(dones) else None
         if cycle < close_cycle[report.pane]:
             fail(f"hand-over of pane {pane} at cycle {cycle} before its close at cycle {close_cycle[pane]}")
         if min([report.cycle] + [result.cycle for result in report.results]) < cycle:
@@ -262,8 +311,15 @@ def check_timeline(run, reports, fail):
             around = close_cycle[max(report.pane - 1, 0):last + 2]
             if np.any(span != span[0]) or np.sum(around == span[0]) != len(span):
                 fail(f"skip of panes {report.pane} to {last} does not match the cycles of the close lines")
-        release[report.pane:last + 1] = report.cycle + CLEAR_CYCLES
+        if report.done is None:
+            release[report.pane:last + 1] = report.cycle + CLEAR_CYCLES
+            continue
+        release[report.pane:last + 1] = report.done
+        if last + 1 < closed and close_cycle[last + 1] + DONE_SLACK < report.done:
+            fail(f"pane {last + 1} closes at cycle {close_cycle[last + 1]}, before the report of pane {report.pane} "
+                 f"is done at cycle {report.done}")
     release[:closed - 1] = np.minimum(release[:closed - 1], close_cycle[1:])
+    run.timed, run.exempt = timed, exempt
     return close_cycle, release
 
 
@@ -283,6 +339,19 @@ def lowered_marks(run, reports, close_cycle):
         must.update(range(oldest(cycle + REGISTER_SLACK), last + 1))
         may.update(range(oldest(cycle - REGISTER_SLACK), current(cycle + REGISTER_SLACK) + run.panes + 1))
     return must, may
+
+
+def preload_slots(run, close_cycle, fail):
+    """Value and cycle of the last preload of every slot, by pane and cell."""
+    slots = {}
+    for at, bank, row, cell, slot, value in run.lists["preload"]:
+        if not (bank < BANKS and row < ROWS and cell < CELLS and slot < SLOTS and value <= MAX32):
+            fail(f"preload at cycle {at} names bank {bank}, row {row}, cell {cell}, slot {slot}, value {value}")
+            continue
+        current = int(np.searchsorted(close_cycle, at, side="right"))
+        pane = current + 2 - (current + 2 - slot) % SLOTS
+        slots[pane * CODES + (bank * ROWS + row) * CELLS + cell] = (at, value)
+    return slots
 
 
 def check_run(run, say):
@@ -346,10 +415,24 @@ def check_run(run, say):
     key_codes = cell_codes(keys)
     key_bank = key_codes[:, 0] // (ROWS * CELLS)
     chosen = np.nonzero(upper)[0]
-    slot_ids, inverse = np.unique((pane[chosen, None] * CODES + key_codes[key_of_event[chosen]]).ravel(),
+    event_slots = (pane[chosen, None] * CODES + key_codes[key_of_event[chosen]]).ravel()
+    preloads = preload_slots(run, close_cycle, fail)
+    slot_ids, inverse = np.unique(np.concatenate([event_slots, np.array(list(preloads), dtype=np.int64)]),
                                   return_inverse=True)
+    inverse = inverse[:len(event_slots)]
     slot_low = np.minimum(np.bincount(inverse, np.repeat(lower[chosen], ROWS), len(slot_ids)), MAX32).astype(np.int64)
-    slot_high = np.minimum(np.bincount(inverse, minlength=len(slot_ids)), MAX32)
+    slot_high = np.minimum(np.bincount(inverse, minlength=len(slot_ids)), MAX32).astype(np.int64)
+
+    # Set the preloaded slots, keeping only the events that can have been counted after the preload
+    touched = np.zeros(len(slot_ids), dtype=bool)
+    for slot_id, (at, value) in preloads.items():
+        position = np.searchsorted(slot_ids, slot_id)
+        members = np.repeat(chosen, ROWS)[inverse == position]
+        after = cycle[members] > at
+        maybe = fate["latest"][members] + PRELOAD_SLACK >= at
+        slot_low[position] = min(value + int(np.sum(lower[members] & after)), MAX32)
+        slot_high[position] = min(value + int(np.sum(maybe)), MAX32)
+        touched[position] = True
     pair_ids, inverse = np.unique(pane[chosen] * len(keys) + key_of_event[chosen], return_inverse=True)
     pair_low = np.bincount(inverse, lower[chosen], len(pair_ids))
     first_seen = np.full(len(keys), NEVER, dtype=np.int64)
@@ -386,6 +469,8 @@ def check_run(run, say):
         full_low, full_high = np.zeros(len(cells), dtype=bool), np.zeros(len(cells), dtype=bool)
         np.logical_or.at(full_low, inverse, slot_low[low_end:high_end] >= MAX32)
         np.logical_or.at(full_high, inverse, slot_high[low_end:high_end] >= MAX32)
+        preloaded = np.zeros(len(cells), dtype=bool)
+        np.logical_or.at(preloaded, inverse, touched[low_end:high_end])
         low_end, high_end = np.searchsorted(pair_ids, [first_pane * len(keys), (pane_c + 1) * len(keys)])
         window_keys = pair_ids[low_end:high_end] % len(keys)
         true_low = np.bincount(window_keys, pair_low[low_end:high_end], len(keys))
@@ -397,7 +482,8 @@ def check_run(run, say):
             found = (cells[position] == codes) if len(cells) else np.zeros(codes.shape, dtype=bool)
             pick = lambda values, empty: np.where(found, values[position] if len(cells) else empty, empty)
             return (pick(cell_low, 0).min(axis=1), pick(cell_high, 0).min(axis=1),
-                    pick(full_high, False).any(axis=1), pick(full_low, False).any(axis=1))
+                    pick(full_high, False).any(axis=1), pick(full_low, False).any(axis=1),
+                    pick(preloaded, False).any(axis=1))
 
         # Check every result
         listed = np.array([result.key for result in report.results], dtype=np.int64)
@@ -405,9 +491,9 @@ def check_run(run, say):
         known = (keys[index] == listed) & (first_seen[index] < hand) if len(keys) else np.zeros(len(listed), dtype=bool)
         for result in np.array(report.results)[~known]:
             fail(f"{where}: ad {result.key} had no counted event before the hand-over")
-        low, high, may_full, must_full = estimate(index[known])
-        for result, key_index, low_value, high_value, maybe, surely in zip(
-                np.array(report.results)[known], index[known], low, high, may_full, must_full):
+        low, high, may_full, must_full, loaded = estimate(index[known])
+        for result, key_index, low_value, high_value, maybe, surely, direct in zip(
+                np.array(report.results)[known], index[known], low, high, may_full, must_full, loaded):
             if not low_value <= result.estimate <= high_value:
                 fail(f"{where}: ad {result.key} has estimate {result.estimate}, the events give {int(low_value)} "
                      f"to {int(high_value)}")
@@ -416,8 +502,10 @@ def check_run(run, say):
             saturated = bool(result.flags & FLAG_SATURATED)
             if (saturated and not maybe) or (surely and not saturated):
                 fail(f"{where}: ad {result.key} has the saturated flag {result.flags & FLAG_SATURATED}")
-            overestimates.append(result.estimate - true_low[key_index])
-            bounds.append(np.e * bank_events[key_bank[key_index]] / CELLS)
+            # Preloaded cells are no sketch noise, so they stay out of the overestimate figures
+            if not direct:
+                overestimates.append(result.estimate - true_low[key_index])
+                bounds.append(np.e * bank_events[key_bank[key_index]] / CELLS)
 
         # Check that every key of the guarantee is listed
         eligible = np.nonzero(first_seen < hand)[0]
@@ -445,7 +533,9 @@ def check_run(run, say):
     say(f"run {run.index}: {len(events)} events, counted {span[EVENTS_COUNTED][0]} to {span[EVENTS_COUNTED][1]}, "
         f"late {span[EVENTS_LATE][0]} to {span[EVENTS_LATE][1]}, early {span[EVENTS_EARLY][0]} to "
         f"{span[EVENTS_EARLY][1]}{', settled by EVENTS_COUNTED' if settled else ''}; {len(reports)} report-ends "
-        f"({counters[SKIP_AHEADS]} skips, {flagged} incomplete), {results} results")
+        f"({counters[SKIP_AHEADS]} skips, {flagged} incomplete), {results} results; hand-over to done at most "
+        f"{max(run.timed, default=0)} cycles over {len(run.timed)} reports with the output ready, {run.exempt} "
+        f"with the output held")
     if overestimates:
         say(f"MEASURED hh_groupby run={run.index} results={len(overestimates)} overestimate_mean="
             f"{np.mean(overestimates):.2f} overestimate_max={int(np.max(overestimates))} count_min_bound_mean="
@@ -495,6 +585,7 @@ class Engine:
         self.draining, self.drain_closes, self.drained = False, 0, False
         self.marks, self.lowered = set(), set()
         self.lane, self.history, self.reports = deque(), {}, []
+        self.slow = ()
         self.emit(cycle, "run " + " ".join(map(str, run)))
         self.emit(cycle, f"threshold {cycle} {threshold}")
         self.emit(cycle, f"topk {cycle} {topk}")
@@ -645,6 +736,9 @@ class Engine:
         # Clear the oldest slot of the window, a cell per cycle when it holds data, then release pane c+2
         oldest = (pane - panes + 1) % SLOTS
         self.busy_until, self.opens = out + 2 + (CELLS if self.slot_data[oldest] else 0), pane + 2
+        if pane in self.slow:
+            self.busy_until += REPORT_LIMIT
+        self.emit(self.busy_until, f"done {self.busy_until}")
         self.slots[:, :, :, oldest] = 0
         self.slot_data[oldest] = 0
 
@@ -664,11 +758,21 @@ class Engine:
         self.marks.clear()
         self.current, self.handed, self.force_pane = target, target - 1, None
         self.busy_until, self.opens = cycle + 3, target + 1
+        self.emit(self.busy_until, f"done {self.busy_until}")
+
+    def preload(self, cycle, key, pane, value):
+        bank, cells = self.cells(key)
+        for row in range(ROWS):
+            self.slots[bank, row, cells[row], pane % SLOTS] = value
+            self.emit(cycle, f"preload {cycle} {bank} {row} {cells[row]} {pane % SLOTS} {value}")
+        self.slot_data[pane % SLOTS] += 1
 
 
-def drive(rng, start, run, threshold, topk, cycles, keys, skew, load, gap=None, forces=(), writes=(), cut=None):
+def drive(rng, start, run, threshold, topk, cycles, keys, skew, load, gap=None, forces=(), writes=(), preloads=(),
+          slow=(), cut=None):
     """Run the model on synthetic traffic and return its lines and facts."""
     engine = Engine(run, threshold, topk, start)
+    engine.slow = slow
     origin, length = run[0], run[1]
     base = lambda cycle: (origin - length // 2 + (cycle - start) // 2
                           + (gap[1] * length if gap and cycle >= gap[0] else 0))
@@ -687,6 +791,9 @@ def drive(rng, start, run, threshold, topk, cycles, keys, skew, load, gap=None, 
             else:
                 time = now - rng.randint(0, length // 10)
             arrivals.append((1 if rng.random() < 0.8 else 2, keys[int(len(keys) * rng.random() ** skew)], max(time, 0)))
+        for when, index, ahead, value in preloads:
+            if when == cycle:
+                engine.preload(cycle, keys[index], engine.current + ahead, value)
         if cycle in forces:
             arrivals.append((1, keys[0], engine.start(engine.current + 2) + 5))
         engine.step(cycle, arrivals, watermark(cycle))
@@ -713,7 +820,8 @@ def synthesize():
     keys = rng.sample(range(1 << 32), 3000)
     first, engine = drive(rng, 100, (5000, 1000, 100, 3, 3), 12, 16, 26000, keys, 4, 0.33,
                           gap=(14000, 6, 5000), forces=(6100, 21300),
-                          writes=((9000, "threshold", 9), (11000, "threshold", 14), (17000, "topk", 6)))
+                          writes=((9000, "threshold", 9), (11000, "threshold", 14), (17000, "topk", 6)),
+                          preloads=((3000, 0, 0, MAX32 - 2), (3000, 1, 1, 700)))
     second, refusing = drive(rng, 40000, (100000, 400, 50, 2, 3), 2, 8, 8000, keys[:400], 1, 0.35)
     third, _ = drive(rng, 60000, (0, 300, 20, 6, 1), 5, 3, 6000, keys, 3, 0.3, cut=64200)
     return first + second + third, engine, refusing
@@ -779,12 +887,22 @@ def selftest():
         rewrite(copy, locate(copy, lowered["pane"], KIND_REPORT_END), lambda value: value & ~(FLAG_INCOMPLETE << 8))
         counter(copy, INCOMPLETE_REPORTS, -1)
 
+    def lost_preload(copy):
+        copy[:] = [line for line in copy if not line.startswith("preload")]
+
+    def early_close(copy):
+        at = next(at for at, line in enumerate(copy) if line.startswith("done")
+                  and any(other.startswith(f"close {line.split()[1]} ") for other in copy[at + 1:at + 3]))
+        copy[at] = f"done {int(copy[at].split()[1]) + 300}"
+
     # Every corrupted copy must fail with the expected message
     corruptions = [("wrong estimate", wrong_estimate, "has estimate"), ("wrong rank order", rank_order, "ranks"),
                    ("missing must-report key", missing_key, "are missing"),
                    ("wrong counter", wrong_counter, "EVICTIONS"),
                    ("result after its report-end", late_result, "before the report-end"),
-                   ("lost incomplete flag", lost_mark, "not flagged incomplete")]
+                   ("lost incomplete flag", lost_mark, "not flagged incomplete"),
+                   ("lost preload", lost_preload, "has estimate"),
+                   ("close before the report is done", early_close, "before the report of pane")]
     for name, corrupt, expected in corruptions:
         copy = list(lines)
         corrupt(copy)
@@ -793,8 +911,24 @@ def selftest():
         print(f"self-test: {name}: {len(failures)} failures, {'caught: ' + caught[0] if caught else 'NOT CAUGHT'}")
         if not caught:
             problems.append(name)
-    print(f"self-test: {len(corruptions) - sum(name in problems for name, _, _ in corruptions)} of {len(corruptions)} "
-          f"corruptions caught, {'FAILED: ' + ', '.join(problems) if problems else 'passed'}")
+
+    # A report slower than the bound fails unless the output was held during it
+    rng = random.Random(5)
+    slow, _ = drive(rng, 80000, (0, 2000, 50, 1, 3), 4, 8, 9000, rng.sample(range(1 << 32), 200), 1, 0.3, slow=(1,))
+    handed = next(at for at, line in enumerate(slow) if line.startswith("handover") and line.split()[2] == "1")
+    failures = check_lines(slow, lambda text: None)[1]
+    caught = [text for text in failures if "above" in text]
+    print(f"self-test: slow report: {len(failures)} failures, {'caught: ' + caught[0] if caught else 'NOT CAUGHT'}")
+    if not caught:
+        problems.append("slow report")
+    slow.insert(handed + 1, f"held {slow[handed].split()[1]}")
+    failures = check_lines(slow, lambda text: None)[1]
+    print(f"self-test: slow report with the output held: {len(failures)} failures")
+    if failures:
+        problems.append("slow report with the output held")
+    checks = len(corruptions) + 2
+    print(f"self-test: {checks - len(problems)} of {checks} checks passed, "
+          f"{'FAILED: ' + ', '.join(problems) if problems else 'passed'}")
     return 1 if problems else 0
 
 
