@@ -240,3 +240,178 @@ only because the valid bit is gone).
      - Eight-way buckets are kept, and the reason is given in the
        microarchitecture and here (see DR3).
      - ``top:table_pressure``
+
+Heavy-hitter engine
+-------------------
+
+The engine's plan was reviewed from the requirements, the plan and
+Gigha-TWA's interface specification. Its detailed design (the engine's
+interface specification and unit contracts) was reviewed again before its
+RTL landed, from the same documents and the changed text. Test names with
+the ``hh:`` prefix are the engine's top-level tests.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HH1
+     - P=1, T=8: key X gets 8 impressions in pane c, the last two still
+       queued at the close. They are written to c's slot but summed over
+       the new current pane's mask, so X never reaches T and report c
+       misses it with no flag.
+     - serious
+     - The admission mask follows the update's own pane ``q`` (panes
+       ``q-P+1`` to ``q+1``).
+     - ``unit:hh_sketch_bank``, ``hh:review_own_pane_admission``,
+       ``hh:short_panes``
+   * - HH2
+     - A skip from pane 10 (slot 2) to pane 20 (slot 4): pane 20's events go
+       to slot 2 while the masks read slot 4, report 20 is empty, and slot 2
+       keeps stale counts that later add into pane 26. The same after a
+       drain and an enable from idle.
+     - serious
+     - Each parity's pane, slot and masks are registered from window
+       control's pane of that parity, which a load, an enable from idle and
+       a skip all set.
+     - ``hh:review_skip_slots``, ``hh:skip``, ``hh:drain``
+   * - HH3
+     - Storm on one bank with the hold after 16 waiting cycles: probes take
+       544 cycles and the clear 8,704, far past the 4,096-cycle report
+       bound, and pane ``c+2`` events wait in the lanes.
+     - serious
+     - A probe or clear step that has waited two cycles makes the bank hold
+       its crossbar grant in the third, so a saturated bank gives one cycle
+       in four.
+     - ``unit:hh_sketch_bank`` (hold spacing, clear of 512 cells under
+       load), ``hh:storm``, ``hh:report_duration``
+   * - HH4
+     - P=2: a full candidate table in pane c refuses key X, hot in panes c
+       and c+1. Only report c is flagged, and report c+1 misses X with no
+       flag.
+     - serious
+     - A refusal for pane ``q`` marks the reports of panes ``q`` to
+       ``q+P``.
+     - ``hh:review_refusal_marks``, ``hh:full_table``
+   * - HH5
+     - P=2, T=100: X is probed at entry 5, evicted, re-admitted at entry 20
+       by a pane ``c+1`` event before the probes reach 20, and probed again,
+       so it is reported twice and the real fourth key is lost.
+     - serious
+     - The valid bits are copied at the hand-over and only those entries
+       are probed.
+     - ``unit:hh_reporter``, ``hh:review_evict_readmit``
+   * - HH6
+     - An event accepted 100 cycles before the watermark that completes a
+       close may be counted or dropped as late, so an exact estimate check
+       fails for its key and every key sharing its cells.
+     - moderate
+     - The model and the NumPy checker carry a lower and an upper value per
+       slot, accept an estimate between them and apply the must-report rule
+       to the lower count.
+     - every ``hh:`` data test, ``dv/scripts/hh_groupby.py``
+   * - HH7
+     - T lowered from 100 to 50 mid-pane: X, whose last update saw 80
+       against 100, is missed by report c with no flag. A weight-select
+       write makes queued records count with a weight that depends on grant
+       time.
+     - moderate
+     - A report uses the T of its hand-over, a lowered T marks the reports
+       whose windows can hold such a key, and the weight select is
+       configuration.
+     - ``hh:review_threshold_lowered``, ``hh:threshold_change``,
+       ``hh:registers``
+   * - HH8
+     - K written to 0 or 40 while enabled is accepted, and the next report
+       writes no results or overruns the 32-entry array.
+     - minor
+     - K outside 1 to the largest K gets SLVERR.
+     - ``hh:registers``, ``hh:topk_change``, ``unit:hh_regs``
+   * - HH9
+     - 128 probe results in 32 cycles against a sorted array that takes one
+       per cycle need a buffer of about 96 entries (6,700 flops).
+     - minor
+     - One probe at a time, banks in turn, so results return at most one
+       per cycle.
+     - ``unit:hh_reporter``, ``hh:report_duration``, ``make synth-hh``
+
+Review of the detailed design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HD1
+     - P=2, T=100: key X has 90 events in the window of pane 10 and is not
+       a candidate. T is written to 50 so that it takes effect in the cycle
+       of the hand-over of pane 10. The report takes T=50, but the pane is
+       no longer waiting, so the lowering marks only panes 11 to 13 and
+       report 10 misses X with no flag.
+     - moderate
+     - The oldest pane not handed over counts the pane handed over in that
+       cycle, a hand-over takes its mark together with any mark set in the
+       same cycle, and a skip or load clear wins over a set.
+     - ``hh:threshold_change`` (write swept around the hand-over),
+       ``unit:hh_reporter``
+   * - HD2
+     - P=6, disabled, DRAIN, then ENABLE between drain rounds (a resume):
+       the repeated drain keeps closing panes under live traffic with no
+       watermark, so events are dropped as late.
+     - moderate
+     - An accepted enable ends the drain, and DRAIN_DONE stays low.
+     - ``hh:review_drain_enable``, ``hh:drain``, ``unit:hh_regs``
+   * - HD3
+     - The drain's report count was stated three ways (two, at least one,
+       up to 2P+1).
+     - minor
+     - One rule: panes close one at a time while some slot holds data,
+       judged after the report before, so at most P+1 reports and none
+       without data.
+     - ``hh:drain``
+   * - HD4
+     - A refusal of pane ``q`` cannot affect report ``q+P``, because the
+       last update counting a key in that window is of a later pane and is
+       admitted or refused on its own, so the rule flags one report more
+       than needed.
+     - minor
+     - None. The plan's rule (HH4) is kept. It is safe and only flags one
+       report more.
+     - ``hh:review_refusal_marks``
+   * - HD5
+     - The pane-length condition of 4,320 cycles left out the time from a
+       close to the hand-over (queued events of the pane, the bank pipeline
+       and two quiet cycles), about 60 to 80 cycles.
+     - minor
+     - The condition is 4,400 cycles, with 80 cycles from a close to the
+       hand-over stated.
+     - ``hh:line_rate_uniform``, ``hh:line_rate_zipf``
+   * - HD6
+     - TOP_K's range was stated as 1 to 32 while the array holds the build's
+       largest K (4 at the formal size). REFUSALS was described as keys,
+       while every refused update counts.
+     - minor
+     - The range is 1 to the largest K of PARAMS_1, and REFUSALS counts
+       updates.
+     - ``hh:registers``, ``unit:hh_regs``
+   * - HD7
+     - The reason given for a clear never meeting an update was wrong: for
+       P=6 the cleared slot is in report ``c+1``'s keep mask and in report
+       ``c``'s own mask.
+     - minor
+     - The text gives the real reason, which is ordering: the clear starts
+       after the last probe, and the next report and pane ``c+2`` wait for
+       it.
+     - ``unit:hh_sketch_bank`` (clear and probe ordering)
