@@ -216,7 +216,7 @@ hand-over to the release, with up to 128 candidates in the copy and at any
 ingest load. A probe or a slot clear uses a bank cycle that the crossbar
 leaves idle. When one has waited for such a cycle for two cycles, the bank
 holds its crossbar grant in the third, so a saturated bank gives at most one
-cycle in four to the report, and the clear of 512 cells takes at most 2,048
+cycle in four to the report, and the clear of 512 cells takes at most 2,060
 cycles. The clear is skipped when no cell holds data in that slot. A report
 with an empty copy and a clear slot takes under 64 cycles.
 

@@ -411,15 +411,21 @@ writes a slot that an operation inside the bank reads, so clears need no
 forwarding.
 
 The bank counts the cycles in which a probe request (``i_probe_req``) or a
-clear step has waited for an idle cycle. When it has waited two cycles and
-the crossbar's update register is still full, ``o_hold`` is raised for one
-cycle, so the next cycle is idle. Holds are therefore at least four cycles
-apart.
+clear step has waited for an idle cycle. After the second such cycle,
+``o_hold`` is raised for one cycle from a register, so the crossbar grants
+nothing and the next cycle is idle. The hold is raised even when the
+crossbar had nothing to grant, which costs an idle cycle only during a
+report. Holds are therefore at least four cycles apart, and a clear of 512
+cells under a saturated stream takes 2,051 cycles.
 
-``o_parity_busy[p]`` is high while any stage holds an update of parity
-``p``, up to and including its candidate table stage, so that window
-control hands a pane over only after all its admissions.
-``o_cand_valid`` shows the registered valid bits.
+The pipeline has stage 0 (select, hash, RAM read), stage 1 (merge of the
+writes the read missed, saturating add, pair sums), stage 2 (RAM write),
+stages 3 to 5 (sums of four and eight slots, threshold compares), stage 6
+(minimum over rows and the candidate table) and a result register. A probe
+result leaves seven cycles after stage 0. ``o_parity_busy[p]`` is high while
+any stage holds an update of parity ``p``, up to and including the result
+register, so that window control hands a pane over only after all its
+admissions and refusals. ``o_cand_valid`` shows the registered valid bits.
 
 Reporter (``gtw_hh_reporter``)
 ------------------------------
