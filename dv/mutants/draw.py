@@ -33,8 +33,8 @@ UNITS = {
 # Units of the heavy-hitter engine, which has its own table
 HH_UNITS = {
     "gtw_hh_sketch_bank.sv": ("hh_sketch_bank", "unit:hh_sketch_bank"),
-    "gtw_hh_reporter.sv": ("hh_reporter", "hh:p_sweep"),
-    "gtw_hh_regs.sv": ("hh_regs", "hh:registers"),
+    "gtw_hh_reporter.sv": ("hh_reporter", "unit:hh_reporter"),
+    "gtw_hh_regs.sv": ("hh_regs", "unit:hh_regs"),
 }
 
 CONTROL_WORDS = re.compile(
