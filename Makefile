@@ -76,6 +76,8 @@ test: | $(BUILD)
 # Run the deliberate test bugs of the mutant table against their tests
 mutants: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
+	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" \
+	  python3 dv/mutants/run.py --table dv/mutants/hh_mutants.tsv
 
 # Prove every formal property at the formal size
 formal: | $(BUILD)
