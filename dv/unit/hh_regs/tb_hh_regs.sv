@@ -556,11 +556,11 @@ module tb_hh_regs_bench
     count_ok = m_count_known && (quiet_since <= request.cycle);
     peak_ok = m_peak_known && (occ_stable_since <= request.cycle);
     model_read(request.addr, count_ok, peak_ok, expected, expected_resp, known);
-    if (rresp != expected_resp) begin
+    if (rresp !== expected_resp) begin
       fail($sformatf("read 0x%03h: response %0d, expected %0d", request.addr, rresp, expected_resp
            ));
     end
-    if (known && rdata != expected) begin
+    if (known && rdata !== expected) begin
       fail($sformatf("read 0x%03h: data 0x%08h, expected 0x%08h", request.addr, rdata, expected));
     end
     if (known) begin
@@ -585,7 +585,7 @@ module tb_hh_regs_bench
     taken = (request.cycle > payload.cycle) ? request.cycle : payload.cycle;
     model_write(request.addr, payload.data, payload.strb, expected_resp, set_pulse, drain_pulse,
                 clear_count, clear_peak, lowered);
-    if (bresp != expected_resp) begin
+    if (bresp !== expected_resp) begin
       fail($sformatf(
            "write 0x%03h data 0x%08h strobe %b: response %0d, expected %0d",
            request.addr,
@@ -1023,7 +1023,7 @@ module tb_hh_regs_bench
                               input string what);
     logic [1:0] resp;
     axil_write(addr, data, strb, resp);
-    if (resp != expected) begin
+    if (resp !== expected) begin
       fail($sformatf("%s: response %0d, expected %0d", what, resp, expected));
     end
   endtask
@@ -1033,7 +1033,7 @@ module tb_hh_regs_bench
     logic [31:0] data;
     logic [1:0] resp;
     axil_read(addr, data, resp);
-    if (resp != OKAY || (data & mask) != (value & mask)) begin
+    if (resp !== OKAY || (data & mask) !== (value & mask)) begin
       fail($sformatf(
            "%s: read 0x%08h (response %0d), expected 0x%08h under mask 0x%08h",
            what,
@@ -1114,7 +1114,7 @@ module tb_hh_regs_bench
     arvalid <= 1'b1;
     first = cycle + 1;
     @(posedge i_clk);
-    if (!(awready && wready && arready) || cycle != first) begin
+    if (!(awready && wready && arready) || cycle !== first) begin
       fail($sformatf("%s: access not accepted in the first cycle after reset", what));
     end
     aw_hs_cycle = cycle;
@@ -1143,7 +1143,7 @@ module tb_hh_regs_bench
     table_state <= 4'hF;
     apply_reset(4);
     first_cycle_access(REG_CTRL, CTRL_CLEAR_PEAK, REG_ID, "CTRL write and ID read", resp, data);
-    if (resp != OKAY || data != ID_VALUE) begin
+    if (resp !== OKAY || data !== ID_VALUE) begin
       fail("first-cycle CTRL write or ID read answered wrongly");
     end
     read_expect(REG_STATUS, 32'h0000_00F0, '1, "STATUS reset value with both parities clearing");
@@ -1314,7 +1314,7 @@ module tb_hh_regs_bench
     write_expect(REG_CTRL, CTRL_ENABLE, 4'hF, OKAY, "enable while enabled");
     write_expect(REG_CTRL, 32'h0, 4'h0, OKAY, "CTRL write without strobes");
     read_expect(REG_CTRL, 32'h1, '1, "still enabled");
-    if (m_enable_sets != sets_before + 1) begin
+    if (m_enable_sets !== sets_before + 1) begin
       fail($sformatf("%0d accepted enables, expected 1", m_enable_sets - sets_before));
     end
     write_expect(REG_CTRL, 32'h0, 4'hF, OKAY, "disable");
@@ -1342,7 +1342,7 @@ module tb_hh_regs_bench
     write_expect(REG_CTRL, CTRL_ENABLE | CTRL_DRAIN, 4'hF, SLVERR, "drain with enable");
     read_expect(REG_STATUS, {21'b0, REFUSE_CODE_LATENESS, 8'h0}, STATUS_ENABLED_REFUSE,
                 "drain with enable keeps REFUSE and the block disabled");
-    if (m_drains != drains_before || m_enable_sets != sets_before) begin
+    if (m_drains !== drains_before || m_enable_sets !== sets_before) begin
       fail("refused drain had an effect");
     end
 
@@ -1353,7 +1353,7 @@ module tb_hh_regs_bench
                  "drain with clears");
     read_expect(REG_CTRL, 32'h0, '1, "CTRL reads only ENABLE");
     read_expect(REG_STATUS, 32'h0, STATUS_DRAIN_DONE, "DRAIN_DONE low while the drain runs");
-    if (m_drains != drains_before + 2) begin
+    if (m_drains !== drains_before + 2) begin
       fail($sformatf("%0d accepted drains, expected 2", m_drains - drains_before));
     end
   endtask
@@ -1374,7 +1374,7 @@ module tb_hh_regs_bench
       send_w(data, 4'hF, 0);
     join
     take_b(resp);
-    if (resp != OKAY) begin
+    if (resp !== OKAY) begin
       fail($sformatf("%s: response %0d", what, resp));
     end
   endtask
@@ -1387,7 +1387,7 @@ module tb_hh_regs_bench
       @(posedge i_clk);
       waited++;
     end
-    if (md_active || wc_delay != 0) begin
+    if (md_active || wc_delay !== 0) begin
       fail($sformatf("drain still running after %0d cycles", limit));
     end
   endtask
@@ -1415,7 +1415,7 @@ module tb_hh_regs_bench
     wait_drain_quiet(200);
     read_expect(REG_STATUS, STATUS_DRAIN_DONE, STATUS_DRAIN_DONE,
                 "DRAIN_DONE high once a pass ends without data");
-    if (wc_requests - requests_before != 3 || md_repeats - repeats_before != 2 ||
+    if (wc_requests - requests_before !== 3 || md_repeats - repeats_before !== 2 ||
         md_finishes - finishes_before != 1) begin
       fail($sformatf("drain over three passes: %0d requests, %0d repeats, %0d finishes",
                      wc_requests - requests_before, md_repeats - repeats_before,
@@ -1427,7 +1427,7 @@ module tb_hh_regs_bench
     start_drain(5, 1);
     read_expect(REG_STATUS, 32'h0, STATUS_DRAIN_DONE, "DRAIN_DONE cleared by a drain write");
     wait_drain_quiet(200);
-    if (wc_requests - requests_before != 6) begin
+    if (wc_requests - requests_before !== 6) begin
       fail($sformatf("drain over six passes: %0d requests", wc_requests - requests_before));
     end
     read_expect(REG_STATUS, STATUS_DRAIN_DONE, STATUS_DRAIN_DONE, "DRAIN_DONE after six passes");
@@ -1449,7 +1449,7 @@ module tb_hh_regs_bench
     end
     requests_before = wc_requests;
     wait_cycles(20);
-    if (wc_requests != requests_before) begin
+    if (wc_requests !== requests_before) begin
       fail("drain requests after an enable");
     end
     write_expect(REG_CTRL, 32'h0, 4'hF, OKAY, "disable");
@@ -1514,7 +1514,7 @@ module tb_hh_regs_bench
     set_status_inputs(1'b1, 1'b0);
     write_expect(REG_THRESHOLD, 32'h0000_0200, 4'hF, OKAY, "THRESHOLD lowered while enabled");
     wait_cycles(2);
-    if (seen_lowered - lowered_before != 3) begin
+    if (seen_lowered - lowered_before !== 3) begin
       fail($sformatf("%0d lowered pulses, expected 3", seen_lowered - lowered_before));
     end
 
@@ -1652,7 +1652,7 @@ module tb_hh_regs_bench
       end
       if (found < 0) begin
         fail($sformatf("counter %0d read 0x%08h while counting: no matching total", i, low));
-      end else if (high != 32'(found_value[47:32])) begin
+      end else if (high !== 32'(found_value[47:32])) begin
         fail($sformatf("counter %0d high word 0x%04h after a running read", i, high));
       end
     end
@@ -1689,10 +1689,10 @@ module tb_hh_regs_bench
     end
     // Increments are registered once before the add, so a clear in cycle E keeps those
     // presented from cycle E-1 on.
-    if (explained != 1) begin
+    if (explained !== 1) begin
       fail($sformatf("clear while counting: %0d cycles explain every counter, expected 1", explained
            ));
-    end else if (found != int'(clear_exec_cycle) - 2) begin
+    end else if (found !== int'(clear_exec_cycle) - 2) begin
       fail($sformatf(
            "clear in cycle %0d kept the increments from cycle %0d, expected %0d",
            clear_exec_cycle,
@@ -1896,7 +1896,7 @@ module tb_hh_regs_bench
       take_r(value, read_resp);
     join
     @(posedge i_clk);
-    if (collisions != collisions_before + 1) begin
+    if (collisions !== collisions_before + 1) begin
       fail($sformatf("0x%03h: could not make a read and a write complete in one cycle", addr));
     end
   endtask
@@ -1945,7 +1945,7 @@ module tb_hh_regs_bench
     init_done <= 1'b0;
     first_cycle_access(REG_PANE_LEN_LO, 32'h1234, REG_CTRL, "config write before init done", resp,
                        data);
-    if (resp != SLVERR || data != 32'h0) begin
+    if (resp !== SLVERR || data !== 32'h0) begin
       fail("first-cycle configuration write before init done not refused");
     end
     wait_cycles(4);
@@ -1972,7 +1972,7 @@ module tb_hh_regs_bench
     end
     send_aw(REG_ORIGIN_LO, 1);
     take_b(resp);
-    if (resp != OKAY) begin
+    if (resp !== OKAY) begin
       fail("write after reset refused");
     end
     read_expect(REG_CTRL, 32'h0, '1, "block stays disabled");

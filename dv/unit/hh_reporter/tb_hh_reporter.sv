@@ -335,7 +335,7 @@ module tb_hh_reporter;
       end else if (init_clear_finished && (cycle > init_finish_cycle + INIT_LAG)) begin
         fail("init done late");
       end
-      if (active || tvalid || (probe_req != '0) || done) begin
+      if (active || tvalid || (probe_req !== '0) || done) begin
         fail("reporter busy during the init clear");
       end
     end else if (!init_done) begin
@@ -365,7 +365,7 @@ module tb_hh_reporter;
           init_finish_cycle   = cycle;
         end
       end
-    end else if (clear_done != '0) begin
+    end else if (clear_done !== '0) begin
       fail("clear done without a clear");
     end
 
@@ -379,20 +379,20 @@ module tb_hh_reporter;
       if (!init_clear_seen) begin
         init_clear_seen = 1'b1;
         clear_is_init   = 1'b1;
-        if (clear_slots != '1) begin
+        if (clear_slots !== '1) begin
           fail($sformatf("init clear of slots %b", clear_slots));
         end
       end else begin
         clear_is_init = 1'b0;
         if (!report_open || !report_scan) begin
           fail("clear outside a report");
-        end else if (left_total() != 0) begin
+        end else if (left_total() !== 0) begin
           fail("clear started before the last probe went");
         end else if (!expect_clear) begin
           fail($sformatf("clear of slot %0d, which holds no data", clear_slot));
         end else if (clear_seen) begin
           fail("second clear in one report");
-        end else if (clear_slots != SLOTS'(1 << clear_slot)) begin
+        end else if (clear_slots !== SLOTS'(1 << clear_slot)) begin
           fail($sformatf("clear of slots %b, expected slot %0d", clear_slots, clear_slot));
         end
         clear_seen = 1'b1;
@@ -416,29 +416,29 @@ module tb_hh_reporter;
 
   // Has-data flags: set by a write in any bank, cleared by a finished clear
   task automatic check_has_data();
-    if (has_data != has_model) begin
+    if (has_data !== has_model) begin
       fail($sformatf("has-data %b, expected %b", has_data, has_model));
     end
   endtask
 
   // Probe requests, entries and goes
   task automatic check_probes();
-    if (probe_go != (probe_req & probe_ready)) begin
+    if (probe_go !== (probe_req & probe_ready)) begin
       fail("go differs from request and ready");
     end
     if (!$onehot0(probe_req)) begin
       fail($sformatf("requests to several banks: %b", probe_req));
     end
-    if (prev_req_waiting && ((probe_req != prev_req) || (probe_entry != prev_entry))) begin
+    if (prev_req_waiting && ((probe_req !== prev_req) || (probe_entry !== prev_entry))) begin
       fail("request or entry changed before its go");
     end
 
-    if (probe_req != '0) begin
+    if (probe_req !== '0) begin
       if (!report_open || !report_scan) begin
         fail("probe request outside a report");
-      end else if ((turn_bank < 0) || (probe_req != NUM_BANKS'(1 << turn_bank))) begin
+      end else if ((turn_bank < 0) || (probe_req !== NUM_BANKS'(1 << turn_bank))) begin
         fail($sformatf("request %b, expected bank %0d in turn", probe_req, turn_bank));
-      end else if (32'(probe_entry[turn_bank]) != lowest_bit(left[turn_bank])) begin
+      end else if (32'(probe_entry[turn_bank]) !== lowest_bit(left[turn_bank])) begin
         fail($sformatf(
              "bank %0d entry %0d, expected the lowest left %0d",
              turn_bank,
@@ -448,7 +448,7 @@ module tb_hh_reporter;
              )
              ));
       end
-      if ((report_mask != exp_report_mask) || (keep_mask != exp_keep_mask)
+      if ((report_mask !== exp_report_mask) || (keep_mask !== exp_keep_mask)
           || (report_threshold != exp_threshold)) begin
         fail($sformatf(
              "masks %b %b threshold %0d, expected %b %b %0d",
@@ -515,7 +515,7 @@ module tb_hh_reporter;
   // Output stream
   task automatic check_output();
     bit accept;
-    if (prev_hold && (!tvalid || (tdata != prev_data))) begin
+    if (prev_hold && (!tvalid || (tdata !== prev_data))) begin
       fail("record changed or dropped before it was taken");
     end
     prev_hold = tvalid && !tready;
@@ -530,13 +530,13 @@ module tb_hh_reporter;
       first_record_cycle = cycle;
     end
 
-    if (cnt_results != (accept && (tdata[7:0] == HH_KIND_RESULT))) begin
+    if (cnt_results !== (accept && (tdata[7:0] == HH_KIND_RESULT))) begin
       fail("result count pulse wrong");
     end
-    if (cnt_reports != (accept && (tdata[7:0] == HH_KIND_REPORT_END))) begin
+    if (cnt_reports !== (accept && (tdata[7:0] == HH_KIND_REPORT_END))) begin
       fail("report count pulse wrong");
     end
-    if (cnt_incomplete != (accept && (tdata[7:0] == HH_KIND_REPORT_END)
+    if (cnt_incomplete !== (accept && (tdata[7:0] == HH_KIND_REPORT_END)
                            && tdata[8+HH_FLAG_INCOMPLETE])) begin
       fail("incomplete count pulse wrong");
     end
@@ -552,7 +552,7 @@ module tb_hh_reporter;
         fail("more records than expected");
       end else begin
         want = expected.pop_front();
-        if (tdata != want) begin
+        if (tdata !== want) begin
           fail($sformatf("record\n  got      %h\n  expected %h", tdata, want));
         end
         if (tdata[7:0] == HH_KIND_REPORT_END) begin
@@ -569,7 +569,7 @@ module tb_hh_reporter;
 
   // Done, active and report timing
   task automatic check_done();
-    if (active != active_expect) begin
+    if (active !== active_expect) begin
       fail($sformatf("active %0b, expected %0b", active, active_expect));
     end
     if (done) begin
@@ -622,10 +622,10 @@ module tb_hh_reporter;
           end
         end
       end
-      if (expected.size() != 0) begin
+      if (expected.size() !== 0) begin
         fail($sformatf("done with %0d records missing", expected.size()));
       end
-      if (pending.size() != 0) begin
+      if (pending.size() !== 0) begin
         fail("done with probe results outstanding");
       end
       report_open   = 1'b0;
@@ -1167,7 +1167,7 @@ module tb_hh_reporter;
     end
 
     wait_cycles(10);
-    if (pulses_results != results_written || pulses_reports != reports_written
+    if (pulses_results !== results_written || pulses_reports !== reports_written
         || pulses_incomplete != incomplete_written) begin
       fail("counter pulses differ from the records taken");
     end

@@ -397,7 +397,7 @@ module tb_hh_sketch_bank_env
         for (int unsigned s = 0; s < SLOTS; s++) begin
           stored   = 64'(u_dut.g_row[r].u_ram.mem[word][s*SLOT_COUNT_W+:SLOT_COUNT_W]);
           expected = slot_value(r, word, s);
-          if (stored != expected) begin
+          if (stored !== expected) begin
             fail($sformatf(
                  "row %0d cell %0d slot %0d holds %0d, expected %0d", r, word, s, stored, expected
                  ));
@@ -707,7 +707,7 @@ module tb_hh_sketch_bank_env
     end
 
     counted = exp_counted.exists(cycle) ? exp_counted[cycle] : 0;
-    if (32'(cnt_counted) != counted) begin
+    if (32'(cnt_counted) !== counted) begin
       fail($sformatf("events counted %0d, expected %0d", cnt_counted, counted));
     end
 
@@ -843,7 +843,7 @@ module tb_hh_sketch_bank_env
     backdoor_items.delete();
     if (compare_request) begin
       compare_request = 1'b0;
-      if (compare_done != '1) begin
+      if (compare_done !== '1) begin
         fail("RAM compare did not finish");
       end
     end
@@ -1046,7 +1046,7 @@ module tb_hh_sketch_bank_env
     end
     known_keys[key] = 1'b1;
     for (int unsigned r = 0; r < ROWS; r++) begin
-      if (rows[r] && (cell_of(r, key) != cell_of(r, base))) begin
+      if (rows[r] && (cell_of(r, key) !== cell_of(r, base))) begin
         fail($sformatf("test error: key %h misses the cell of %h in row %0d", key, base, r));
       end
     end
@@ -1255,7 +1255,7 @@ module tb_hh_sketch_bank_env
       set_thresholds(exact ? admission : admission + 1, report_threshold);
       send(update);
       wait_quiet();
-      if ((find_key(key) >= 0) != exact) begin
+      if ((find_key(key) >= 0) !== exact) begin
         fail($sformatf("test error: threshold edge %0d did not go as planned", trial));
       end
       if (exact) begin
@@ -1282,7 +1282,7 @@ module tb_hh_sketch_bank_env
       send_key(key, 1'(i % 2));
     end
     wait_quiet();
-    if (total_refusals != refusals_before + 3) begin
+    if (total_refusals !== refusals_before + 3) begin
       fail("test error: a full table did not refuse three new keys");
     end
     set_thresholds(1, SLOT_MAX);
@@ -1299,7 +1299,7 @@ module tb_hh_sketch_bank_env
       end
     end
     wait_quiet();
-    if (valid_count() != 0) begin
+    if (valid_count() !== 0) begin
       fail("test error: the table did not empty");
     end
   endtask
@@ -1350,12 +1350,12 @@ module tb_hh_sketch_bank_env
       set_thresholds(1, keep);
       probe_queue.push_back(entry);
       tick(1'b1, update, taken);
-      if (!taken || (probe_queue.size() != 1)) begin
+      if (!taken || (probe_queue.size() !== 1)) begin
         fail("test error: the update did not go ahead of the probe");
       end
       idle(1);
       wait_quiet();
-      if (find_key(key) != entry) begin
+      if (find_key(key) !== entry) begin
         fail("test error: the probe did not count the update just ahead of it");
       end
       readmit_cases++;
@@ -1552,7 +1552,7 @@ module tb_hh_sketch_bank_env
       hold_spacing_max = (spacing > hold_spacing_max) ? spacing : hold_spacing_max;
     end
     hold_probes_seen = go_cycles.size();
-    if ((hold_probes_seen != HOLD_PROBES) || (hold_stream_holds != HOLD_PROBES)) begin
+    if ((hold_probes_seen !== HOLD_PROBES) || (hold_stream_holds !== HOLD_PROBES)) begin
       fail($sformatf(
            "%0d probes took %0d holds, expected %0d of each",
            hold_probes_seen,
@@ -1560,7 +1560,7 @@ module tb_hh_sketch_bank_env
            HOLD_PROBES
            ));
     end
-    if ((hold_spacing_min != HOLD_SPACING) || (hold_spacing_max != HOLD_SPACING)) begin
+    if ((hold_spacing_min !== HOLD_SPACING) || (hold_spacing_max !== HOLD_SPACING)) begin
       fail($sformatf(
            "probes under a saturated stream %0d to %0d cycles apart, expected %0d",
            hold_spacing_min,
@@ -1585,7 +1585,7 @@ module tb_hh_sketch_bank_env
     end
     clear_loaded_cycles = clear_done_cycle - clear_start_cycle;
     clear_loaded_holds  = total_holds - clear_loaded_holds;
-    if (clear_loaded_holds != CELLS) begin
+    if (clear_loaded_holds !== CELLS) begin
       fail($sformatf("clear of %0d cells under load took %0d holds", CELLS, clear_loaded_holds));
     end
     if (clear_loaded_cycles > 4 * CELLS + CLEAR_MARGIN) begin
@@ -1638,7 +1638,7 @@ module tb_hh_sketch_bank_env
       traffic_step(parity_next ? 2'b10 : 2'b01, 0, 1'b0);
     end
     slot = slot_run(pane - WINDOW_W'(ref_panes) + 1, 1);
-    if ((slot & admit_mask(parity_next)) != '0) begin
+    if ((slot & admit_mask(parity_next)) !== '0) begin
       fail("test error: the report clear overlaps the open pane");
     end
     clear_slots_req = slot;
@@ -1709,7 +1709,7 @@ module tb_hh_sketch_bank_env
     clear_done_cycle = 0;
     wait_quiet();
     clear_idle_cycles = clear_done_cycle - clear_start_cycle;
-    if (clear_idle_cycles != CELLS + LAT_CLEAR_DONE) begin
+    if (clear_idle_cycles !== CELLS + LAT_CLEAR_DONE) begin
       fail($sformatf(
            "idle clear took %0d cycles, expected %0d", clear_idle_cycles, CELLS + LAT_CLEAR_DONE));
     end
@@ -1767,7 +1767,7 @@ module tb_hh_sketch_bank_env
         fail($sformatf("no update of a written cell at spacing %0d", d));
       end
     end
-    if ((probe_latency_min != LAT_TABLE) || (probe_latency_max != LAT_TABLE)) begin
+    if ((probe_latency_min !== LAT_TABLE) || (probe_latency_max !== LAT_TABLE)) begin
       fail($sformatf("probe latency %0d to %0d", probe_latency_min, probe_latency_max));
     end
     if (saturated_probes == 0) begin
