@@ -76,7 +76,7 @@ def candidates(units):
                 if "`endif" in text:
                     in_assertions = False
                 continue
-            if SKIP.match(text) or "i_rst_n" in text:
+            if SKIP.match(text) or "i_rst_n" in text or "begin : g_bad" in text:
                 continue
             if "<=" not in text and "=" not in text and "if (" not in text:
                 continue
@@ -124,6 +124,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="gigha-twa-mutants")
     parser.add_argument("--block", choices=sorted(TABLES), default="gigha")
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only this kind, to replace a row that left the table")
     args = parser.parse_args()
     table_path, prefix = TABLES[args.block]
     units = HH_UNITS if args.block == "hh" else UNITS
@@ -138,8 +140,11 @@ def main():
     pools = candidates(units)
     print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines")
     half = args.count // 2
+    wanted_kinds = (("control", half), ("data", args.count - half))
+    if args.kind != "both":
+        wanted_kinds = ((args.kind, args.count),)
     drawn = []
-    for kind, wanted in (("control", half), ("data", args.count - half)):
+    for kind, wanted in wanted_kinds:
         picked = 0
         for place in shuffled(pools[kind], f"{args.seed}:{kind}:{next_id}"):
             if picked == wanted:
