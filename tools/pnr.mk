@@ -4,8 +4,20 @@ PNR_DIR = $(BUILD)/pnr
 PNR_TOP = gtw_layout_top
 PNR_FILE_LIST = layout/gtw_layout.f
 PNR_CONFIG = layout/config.mk
+PNR_NICKNAME = gtw
+PNR_GATE_TB = dv/gate/gtw_gate_tb.sv
 PNR_SDC = syn/gtw.sdc
 PNR_THREADS = $(shell nproc)
+
+# The heavy-hitter engine runs the same recipe with its own block, bench and folder
+PNR_HH_DIR = $(BUILD)/pnr_hh
+PNR_HH_TOP = gtw_hh_layout_top
+PNR_HH_FILE_LIST = layout/gtw_hh_layout.f
+PNR_HH_CONFIG = layout/hh_config.mk
+PNR_HH_NICKNAME = gtw_hh
+PNR_HH_GATE_TB = dv/gate/gtw_hh_gate_tb.sv
+PNR_HH_VARS = PNR_DIR=$(PNR_HH_DIR) PNR_TOP=$(PNR_HH_TOP) PNR_FILE_LIST=$(PNR_HH_FILE_LIST) \
+  PNR_CONFIG=$(PNR_HH_CONFIG) PNR_NICKNAME=$(PNR_HH_NICKNAME) PNR_GATE_TB=$(PNR_HH_GATE_TB)
 
 # Synthesis with the libraries and rules of synth.mk, keeping the stages for eqcheck
 PNR_SYNTH_DIR = $(PNR_DIR)/synth
@@ -21,8 +33,8 @@ PNR_SYNTH_CMD = $(SYNTH) --top $(PNR_TOP) \
 # OpenROAD-flow-scripts run by laypnr
 PNR_EXE_PATH = $(shell command -v $(PNR_EXE))
 PNR_FLOW_DIR = $(PNR_DIR)/flow
-PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/gtw/base
-PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/gtw/base
+PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(PNR_NICKNAME)/base
+PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_NICKNAME)/base
 PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_FLOW_DIR) \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(abspath $(PNR_FLOW_DIR)) OPENROAD_EXE=$(PNR_EXE_PATH) \
@@ -63,8 +75,8 @@ PNR_GATE_DIR = $(PNR_DIR)/gate
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 PNR_MACRO_MODEL = syn/models/$(SYNTH_MACRO).sv
-PNR_GATE_TB = dv/gate/gtw_gate_tb.sv
-PNR_GATE_CMD = $(SIM) -nospecify --timescale 1ns/1ps --top gtw_gate_tb --seed 1 \
+PNR_GATE_TOP = $(basename $(notdir $(PNR_GATE_TB)))
+PNR_GATE_CMD = $(SIM) -nospecify --timescale 1ns/1ps --top $(PNR_GATE_TOP) --seed 1 \
   $(PNR_CELL_MODELS) $(PNR_MACRO_MODEL) $(PNR_NETLIST) $(PNR_GATE_TB)
 
 # Synthesize, lay out, prove and simulate. The equivalence check and the gate-level test
