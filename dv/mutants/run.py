@@ -12,6 +12,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
 BUILD = pathlib.Path(os.environ.get("BUILD_DIR", ROOT / "build" / "mutants"))
 TIMEOUT_S = 600
 
@@ -72,7 +73,7 @@ def base_list(test):
 
 
 def run_mutant(row):
-    """Return the outcome of one mutant: killed, survived, no-build or line-gone."""
+    """Return the outcome of one mutant: killed, equivalent, survived, no-build or line-gone."""
     work = BUILD / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     (work / "rtl").mkdir(parents=True)
@@ -113,7 +114,24 @@ def run_mutant(row):
         return row, "time-out", str(log)
     log.write_text(output)
     passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    if passed and (EQUIV / f"{row['id']}.ys").exists():
+        return row, prove_equivalent(row, work, mutated), str(work / "equiv.log")
     return row, "survived" if passed else "killed", str(log)
+
+
+def prove_equivalent(row, work, mutated):
+    """Run the equivalence proof of a surviving mutant against the original RTL."""
+    script = (EQUIV / f"{row['id']}.ys").read_text()
+    script = script.replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutated))
+    (work / "equiv.ys").write_text(script)
+    try:
+        result = subprocess.run(["yosys", "-q", str(work / "equiv.ys")], cwd=work,
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+        (work / "equiv.log").write_text(result.stdout + result.stderr)
+        return "equivalent" if result.returncode == 0 else "survived"
+    except subprocess.TimeoutExpired:
+        (work / "equiv.log").write_text("wall-clock time-out\n")
+        return "survived"
 
 
 def main():
@@ -139,10 +157,13 @@ def main():
             note = ""
             if outcome == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
-            elif outcome != "killed":
+            elif outcome not in ("killed", "equivalent"):
                 failures += 1
             print(f"  {row['id']} {row['file']}:{row['line']} {row['operator']} "
                   f"-> {row['test']}: {outcome}{note} {log}")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most two are allowed")
+        failures += 1
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary}")
     return 1 if failures else 0
