@@ -120,7 +120,7 @@ module gtw_wm_tracker
     end
   end
 
-  // Pop nothing during a restart. A watermark popped in the cycle before it is dropped with the old state.
+  // Pop nothing during a restart
   assign pop_en = (|i_wm_valid) && !i_restart;
 
   always_comb begin
@@ -136,11 +136,18 @@ module gtw_wm_tracker
     end
   end
 
-  // Register the popped watermark
+  // Register the popped watermark. One popped in the cycle before a restart is kept through it and
+  // then judged against the cleared table, as a watermark still in its FIFO would be, so that
+  // every watermark taken is counted once.
   always_comb begin
     pick_valid_nxt  = pop_en;
     pick_source_nxt = i_wm_source[pick_lane][SOURCE_IDX_W-1:0];
     pick_time_nxt   = i_wm_time[pick_lane];
+    if (i_restart) begin
+      pick_valid_nxt  = pick_valid_r;
+      pick_source_nxt = pick_source_r;
+      pick_time_nxt   = pick_time_r;
+    end
   end
 
   // Check against the stored watermark

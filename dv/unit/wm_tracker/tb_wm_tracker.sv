@@ -182,7 +182,11 @@ module tb_wm_tracker;
     found_before = model_min(min_before);
 
     if (!rst_n || restart) begin
+      bit pend_kept;
+      pend_kept = rst_n && m_pend_valid;
       model_reset();
+      // A watermark popped before a restart waits through it
+      m_pend_valid = pend_kept;
       last_restart_cycle = cycle;
       last_change_cycle  = cycle;
     end else begin
@@ -654,6 +658,32 @@ module tb_wm_tracker;
     check_counts("after restart");
   endtask
 
+  // A restart in the cycle after a pop, for each lane
+  task automatic test_restart_after_pop();
+    logic [TIME_W-1:0] value;
+    $display("[%0d] restart in the cycle after a pop", cycle);
+    tick_period  = 16'd0;
+    idle_timeout = 12'd0;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      next_enable = '0;
+      next_enable[5 + lane] = 1'b1;
+      do_restart();
+      value = 48'(3000 + 100 * lane);
+      send(lane, 5 + lane, value);
+      while (!wm_pop[lane]) begin
+        wait_cycles(1);
+      end
+      wait_cycles(1);
+      restart = 1'b1;
+      wait_cycles(1);
+      restart = 1'b0;
+      drain_lanes();
+      wait_cycles(SETTLE_WAIT);
+      expect_eff(value, "watermark popped before the restart");
+      check_counts("restart after a pop");
+    end
+  endtask
+
   // A round of one watermark per source at two records per cycle
   task automatic test_round();
     longint unsigned bp_before;
@@ -798,6 +828,7 @@ module tb_wm_tracker;
     test_all_idle();
     test_stall();
     test_restart();
+    test_restart_after_pop();
     test_round();
     test_random();
 
