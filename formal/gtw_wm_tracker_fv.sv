@@ -25,6 +25,9 @@ module gtw_wm_tracker_fv
   logic [TIME_W-1:0]    eff_wm_r;
   logic [TIME_W-1:0]    popped_max;
   logic [TIME_W-1:0]    popped_max_r;
+  logic                 last_pop_valid_r;
+  logic [TIME_W-1:0]    last_pop_time_r;
+  logic                 restart_r;
 
   gtw_wm_tracker #(
     .NUM_LANES  (NUM_LANES),
@@ -67,6 +70,17 @@ module gtw_wm_tracker_fv
     end
   end
 
+  // Remember the watermark popped in the previous cycle
+  always_ff @(posedge i_clk) begin
+    last_pop_valid_r <= i_rst_n && (|pop);
+    restart_r <= i_rst_n && i_restart;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (pop[l]) begin
+        last_pop_time_r <= i_wm_time[l];
+      end
+    end
+  end
+
   // Track the largest watermark popped since the last restart
   always_comb begin
     popped_max = popped_max_r;
@@ -78,9 +92,17 @@ module gtw_wm_tracker_fv
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
+    if (!i_rst_n) begin
       steady_r <= 1'b0;
       popped_max_r <= '0;
+    end else if (i_restart) begin
+      // A watermark popped in the cycle before a restart is kept through it
+      steady_r <= 1'b0;
+      if (last_pop_valid_r) begin
+        popped_max_r <= last_pop_time_r;
+      end else if (!restart_r) begin
+        popped_max_r <= '0;
+      end
     end else begin
       steady_r <= 1'b1;
       popped_max_r <= popped_max;
@@ -112,6 +134,7 @@ module gtw_wm_tracker_fv
         assert (u_dut.wm_r[s] <= popped_max_r);
       end
       assert (!u_dut.pick_valid_r || (u_dut.pick_time_r <= popped_max_r));
+      assert (!last_pop_valid_r || (u_dut.pick_valid_r && (u_dut.pick_time_r == last_pop_time_r)));
       assert (!u_dut.fold_valid_r || (u_dut.fold_value_r <= popped_max_r));
       assert (!(u_dut.scan_valid_r && u_dut.scan_hit_r) || (u_dut.scan_value_r <= popped_max_r));
       assert (!u_dut.run_found_r || (u_dut.run_min_r <= popped_max_r));

@@ -19,6 +19,20 @@ module gtw_wm_tracker_props
   logic              steady_r;
   logic [TIME_W-1:0] popped_max;
   logic [TIME_W-1:0] popped_max_r;
+  logic              last_pop_valid_r;
+  logic [TIME_W-1:0] last_pop_time_r;
+  logic              restart_r;
+
+  // Remember the watermark popped in the previous cycle
+  always_ff @(posedge i_clk) begin
+    last_pop_valid_r <= i_rst_n && (|o_wm_pop);
+    restart_r <= i_rst_n && i_restart;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (o_wm_pop[l]) begin
+        last_pop_time_r <= i_wm_time[l];
+      end
+    end
+  end
 
   // Track the largest watermark popped since the last restart
   always_comb begin
@@ -31,9 +45,17 @@ module gtw_wm_tracker_props
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
+    if (!i_rst_n) begin
       steady_r <= 1'b0;
       popped_max_r <= '0;
+    end else if (i_restart) begin
+      // A watermark popped in the cycle before a restart is kept through it
+      steady_r <= 1'b0;
+      if (last_pop_valid_r) begin
+        popped_max_r <= last_pop_time_r;
+      end else if (!restart_r) begin
+        popped_max_r <= '0;
+      end
     end else begin
       steady_r <= 1'b1;
       popped_max_r <= popped_max;
