@@ -12,6 +12,8 @@ FORMAL_TOP := gtw_formal_top
 LINT_WAIVERS := rtl/gtw_lint.vlt
 HH_F := rtl/gtw_hh.f
 HH_TOP := gtw_hh_top
+HH_FORMAL_F := rtl/gtw_hh_formal.f
+HH_FORMAL_TOP := gtw_hh_formal_top
 HH_LINT_WAIVERS := rtl/gtw_hh_lint.vlt
 # The engine uses part of Gigha-TWA's package and leaves open the outputs of shared units it does
 # not need, so slang's unused-package and empty-output warnings are off for the engine alone.
@@ -21,7 +23,7 @@ HH_SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef \
 # Steps of make ci, in order
 CI_STEPS := lint test elab mutants coverage formal
 
-.PHONY: all ci lint elab test mutants formal coverage synth synth-hh pnr clean print-tools
+.PHONY: all ci lint elab test mutants formal coverage synth synth-hh pnr pnr-hh clean print-tools
 
 all: ci
 
@@ -57,6 +59,12 @@ lint: | $(BUILD)
 	@echo "lint: heavy-hitter engine, full size"
 	verilator --lint-only -Wall --top-module $(HH_TOP) $(HH_LINT_WAIVERS) -f $(HH_F)
 	slang --quiet -Weverything -Werror $(HH_SLANG_WAIVERS) --top $(HH_TOP) -f $(HH_F)
+	@echo "lint: heavy-hitter engine, formal size"
+	verilator --lint-only -Wall --top-module $(HH_FORMAL_TOP) $(HH_LINT_WAIVERS) -f $(HH_FORMAL_F)
+	slang --quiet -Weverything -Werror $(HH_SLANG_WAIVERS) --top $(HH_FORMAL_TOP) -f $(HH_FORMAL_F)
+	@echo "lint: heavy-hitter engine, layout size"
+	verilator --lint-only -Wall --top-module gtw_hh_layout_top $(HH_LINT_WAIVERS) -f layout/gtw_hh_layout.f
+	slang --quiet -Weverything -Werror $(HH_SLANG_WAIVERS) --top gtw_hh_layout_top -f layout/gtw_hh_layout.f
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)
@@ -66,6 +74,8 @@ elab: | $(BUILD)
 	$(call ELAB_CMD,$(FORMAL_TOP),$(FORMAL_F))
 	@echo "elab: heavy-hitter engine, full size"
 	$(call ELAB_CMD,$(HH_TOP),$(HH_F))
+	@echo "elab: heavy-hitter engine, formal size"
+	$(call ELAB_CMD,$(HH_FORMAL_TOP),$(HH_FORMAL_F))
 
 # Run unit and top-level tests and the register header check
 test: | $(BUILD)
@@ -99,6 +109,10 @@ synth-hh: | $(BUILD)
 # Lay out the reduced-size block and check routing, timing, equivalence and the gate-level test
 pnr: | $(BUILD)
 	$(PNR_RUN)
+
+# Lay out the reduced-size heavy-hitter engine and run the same checks
+pnr-hh: | $(BUILD)
+	$(MAKE) --no-print-directory pnr $(PNR_HH_VARS)
 
 # Print the commands of the team tools that make ci calls
 print-tools:
