@@ -93,9 +93,13 @@ mutants: | $(BUILD)
 formal: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/formal formal/run_formal.sh
 
-# Measure line, branch and cover point coverage of the RTL over every test
+# Measure line, branch and cover point coverage of each block's RTL over its tests. Both blocks
+# run before the step fails, so that one log shows the figures of both.
 coverage: | $(BUILD)
-	BUILD_DIR=$(abspath $(BUILD))/coverage python3 dv/scripts/coverage.py
+	@status=0; \
+	BUILD_DIR=$(abspath $(BUILD))/coverage python3 dv/scripts/coverage.py --block gigha || status=1; \
+	BUILD_DIR=$(abspath $(BUILD))/coverage_hh python3 dv/scripts/coverage.py --block hh || status=1; \
+	exit $$status
 
 # Synthesize the full-size design and check the area and timing targets
 synth: | $(BUILD)

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import dataclasses
 import os
 import pathlib
 import re
@@ -11,43 +12,106 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 TEST_PLAN = ROOT / "doc" / "test_plan.rst"
-COVER_SOURCE = "dv/top/gtw_cover.sv"
 TARGET = 90.0
+
+
+@dataclasses.dataclass(frozen=True)
+class Block:
+    """What one block builds, runs and checks."""
+
+    file_list: str
+    top_name: str
+    top_bench: str
+    top_sources: list
+    tests: str
+    cover_source: str
+    exclusions: str
+    cover_section: str
+    engine_units: bool
+    exclusions_required: bool = False
+    all_builds_at_once: bool = False
+    first_runs: tuple = ()
+    left_out: tuple = ()
+
+
+# The engine's top-level build takes its cover file here only, so that the simulator's runs of
+# the same bench stay as they are. The engine builds all of its benches at once and starts its
+# longest runs first. Its two line-rate tests take about as long as all of its other tests and
+# are not needed for its figures or cover points, so they are left out here as the test plan
+# explains. Both still run whole in make test.
+BLOCKS = {
+    "gigha": Block("rtl/gtw.f", "top", "tb_top", ["-f", "formal/gtw_props.f", "-f", "dv/top/tb.f"],
+                   "dv/top/tests.txt", "dv/top/gtw_cover.sv", "dv/coverage_exclusions.txt",
+                   "Cover points", False),
+    "hh": Block("rtl/gtw_hh.f", "hh", "tb_hh_top",
+                ["-f", "formal/gtw_hh_props.f", "-f", "dv/hh_top/tb.f", "dv/hh_top/gtw_hh_cover.sv"],
+                "dv/hh_top/tests.txt", "dv/hh_top/gtw_hh_cover.sv", "dv/hh_coverage_exclusions.txt",
+                "Heavy-hitter engine cover points", True, exclusions_required=True,
+                all_builds_at_once=True,
+                first_runs=("hh_random_soak", "hh_short_panes", "hh_p_sweep", "unit_hh_sketch_bank",
+                            "hh_threshold_change", "hh_output_backpressure", "hh_storm",
+                            "hh_review_own_pane_admission", "hh_review_skip_slots"),
+                left_out=("line_rate_uniform", "line_rate_zipf")),
+}
 
 
 class ReportError(Exception):
     """A coverage report that is missing or cannot be read."""
 
 
-def unit_benches():
-    """Return Gigha-TWA's unit benches; those of the heavy-hitter engine start with hh_."""
+def unit_benches(block):
+    """Return the block's unit benches; those of the heavy-hitter engine start with hh_."""
     return sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/tb_*.sv")
-                  if not path.parent.name.startswith("hh_"))
+                  if path.parent.name.startswith("hh_") == block.engine_units)
 
 
-def top_tests():
+def top_tests(block):
     tests = []
-    for line in (ROOT / "dv" / "top" / "tests.txt").read_text().splitlines():
+    for line in (ROOT / block.tests).read_text().splitlines():
         fields = line.split()
         if fields and not fields[0].startswith("#"):
             tests.append((fields[0], fields[1] if len(fields) > 1 else "1"))
-    return tests
+
+    # Refuse a left-out name that the test list does not hold, so that a rename is noticed
+    missing = sorted(set(block.left_out) - {test for test, _ in tests})
+    if missing:
+        raise ReportError(f"tests left out of coverage are not in {block.tests}: {', '.join(missing)}")
+    return [(test, seed) for test, seed in tests if test not in block.left_out]
 
 
-def build(work_root, name, top, sources, optimize):
+def rtl_files(block):
+    """Return the names of the RTL files in the block's file list."""
+    names = []
+    for line in (ROOT / block.file_list).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith(("#", "//", "+", "-")):
+            names.append(pathlib.Path(line).name)
+    return names
+
+
+def run_timed(command, log):
+    """Run a command with its output in log and return its exit status and CPU seconds, those of
+    the compilers it starts included."""
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def build(work_root, name, top, file_list, sources, optimize):
     """Compile one testbench with coverage."""
     work = work_root / name
     work.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-CFLAGS", optimize,
                "--coverage-line", "--coverage-user", "-j", "4", "--Mdir", str(work / "obj"),
-               "--top-module", top, "-f", "rtl/gtw.f"] + sources
-    log = work / "build.log"
+               "--top-module", top, "-f", file_list] + sources
     start = time.monotonic()
-    with log.open("w") as handle:
-        status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
-    return name, status, work / "obj" / f"V{top}", time.monotonic() - start
+    status, cpu = run_timed(command, work / "build.log")
+    seconds = time.monotonic() - start
+    (work / "build.time").write_text(f"{seconds:.1f} s, {cpu:.1f} s CPU\n")
+    return name, status, work / "obj" / f"V{top}", seconds, cpu
 
 
 def run(work_root, name, binary, seed, plusargs):
@@ -59,35 +123,41 @@ def run(work_root, name, binary, seed, plusargs):
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                f"+verilator+coverage+file+{data}"] + plusargs
     start = time.monotonic()
+    log = work / "run.log"
     if binary.exists():
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-        output = result.stdout + result.stderr
-        status = result.returncode
+        status, cpu = run_timed(command, log)
+        output = log.read_text(errors="replace")
     else:
         output = f"no binary {binary}\n"
-        status = 1
-    (work / "run.log").write_text(output)
+        status, cpu = 1, 0.0
+        log.write_text(output)
+    seconds = time.monotonic() - start
+    (work / "run.time").write_text(f"{seconds:.1f} s, {cpu:.1f} s CPU\n")
     passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
-    return name, passed, data, time.monotonic() - start
+    return name, passed, data, seconds, cpu
 
 
-def read_exclusions():
+def read_exclusions(path, required):
     """Return the excluded (file, line) pairs with their reasons."""
     excluded = {}
-    if not EXCLUSIONS.exists():
+    path = ROOT / path
+    if not path.exists():
+        if required:
+            raise ReportError(f"no exclusions file {path.name}")
         return excluded
-    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         match = re.fullmatch(r"(gtw_\w+\.sv):(\d+)\s+(\S.*)", line.strip())
         if not match:
-            raise ReportError(f"{EXCLUSIONS.name}:{number}: expected 'file:line reason', got '{line}'")
+            raise ReportError(f"{path.name}:{number}: expected 'file:line reason', got '{line}'")
         excluded[(match.group(1), int(match.group(2)))] = match.group(3)
     return excluded
 
 
-def summarize(info, excluded):
-    """Sum line and branch points of the RTL from an lcov file, refusing any line it cannot read."""
+def summarize(info, excluded, names, missed):
+    """Sum line and branch points of the named RTL files from an lcov file, refusing any line it
+    cannot read, and add the points never hit to missed."""
     if not info.exists():
         raise ReportError(f"no coverage report {info}")
     totals = {}
@@ -97,7 +167,7 @@ def summarize(info, excluded):
         try:
             if line.startswith("SF:"):
                 path = pathlib.Path(line[3:])
-                current = path.name if path.parent.name == "rtl" else None
+                current = path.name if path.parent.name == "rtl" and path.name in names else None
             elif line.startswith(("DA:", "BRDA:")):
                 branch = line.startswith("BRDA:")
                 fields = line.split(":", 1)[1].split(",")
@@ -118,6 +188,9 @@ def summarize(info, excluded):
                 first = 2 if branch else 0
                 entry[first] += 1
                 entry[first + 1] += hits > 0
+                if not hits:
+                    places = missed.setdefault(current, ([], []))[1 if branch else 0]
+                    places.append(place)
             elif line == "end_of_record":
                 current = None
             elif not re.match(r"(TN|FN|FNDA|FNF|FNH|BRF|BRH|LF|LH):", line):
@@ -131,7 +204,7 @@ def summarize(info, excluded):
     return totals
 
 
-def read_cover_counts(data_files):
+def read_cover_counts(data_files, cover_source):
     """Sum the hits of each cover point of the cover file over every data file."""
     counts = {}
     for data in data_files:
@@ -141,48 +214,89 @@ def read_cover_counts(data_files):
             match = re.fullmatch(r"C '(.*)' (\d+)", line)
             if not match:
                 raise ReportError(f"{data}:{number}: cannot read '{line[:60]}'")
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            if fields.get("t") != "user" or fields.get("f") != COVER_SOURCE:
-                continue
-            counts[fields["o"]] = counts.get(fields["o"], 0) + int(match.group(2))
+            try:
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+                if fields.get("t") != "user" or fields.get("f") != cover_source:
+                    continue
+                counts[fields["o"]] = counts.get(fields["o"], 0) + int(match.group(2))
+            except (ValueError, KeyError) as error:
+                raise ReportError(f"{data}:{number}: cannot read '{line[:60]}' ({error})") from None
     return counts
 
 
-def planned_cover_points():
-    """Return the cover point names listed in the test plan's Cover points section."""
+def planned_cover_points(section):
+    """Return the cover point names listed in the given section of the test plan."""
     text = TEST_PLAN.read_text()
-    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=]+\n|\Z)", text, re.S | re.M)
+    match = re.search(rf"^{re.escape(section)}\n-+\n(.*?)(?=^\S[^\n]*\n[-=]+\n|\Z)", text, re.S | re.M)
     if not match:
-        raise ReportError("the test plan has no Cover points section")
+        raise ReportError(f"the test plan has no {section} section")
     names = list(dict.fromkeys(re.findall(r"``(c_\w+)``", match.group(1))))
     if not names:
-        raise ReportError("the test plan's Cover points section names no cover point")
+        raise ReportError(f"the test plan's {section} section names no cover point")
     return names
+
+
+def line_ranges(places):
+    """Write line numbers as ranges of consecutive lines."""
+    runs = []
+    for place in sorted(set(places)):
+        if runs and place == runs[-1][1] + 1:
+            runs[-1][1] = place
+        else:
+            runs.append([place, place])
+    return ", ".join(str(first) if first == last else f"{first}-{last}" for first, last in runs)
+
+
+def branch_places(places):
+    """Write branch lines with the number of arms missed where it is more than one."""
+    counts = {}
+    for place in places:
+        counts[place] = counts.get(place, 0) + 1
+    return ", ".join(f"{place}" if counts[place] == 1 else f"{place} (x{counts[place]})"
+                     for place in sorted(counts))
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="gigha",
+                        help="Gigha-TWA (gigha, the default) or the heavy-hitter engine (hh)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build", type=pathlib.Path,
-                        default=pathlib.Path(os.environ.get("BUILD_DIR", ROOT / "build" / "coverage")))
+    parser.add_argument("--build", type=pathlib.Path, default=os.environ.get("BUILD_DIR"),
+                        help="work folder (default build/coverage, or build/coverage_hh for hh)")
     parser.add_argument("--optimize", default="-O0",
                         help="C++ optimization of the testbench builds (default -O0)")
     args = parser.parse_args()
-    work_root = args.build.resolve()
+    block = BLOCKS[args.block]
+    default_build = "coverage" if args.block == "gigha" else f"coverage_{args.block}"
+    work_root = pathlib.Path(args.build or ROOT / "build" / default_build).resolve()
     work_root.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    cpu_total = 0.0
     failed = 0
 
     # Build every testbench, the top one first, and start its tests as soon as it is built
-    print(f"coverage: building and running testbenches in {work_root}", flush=True)
-    benches = [("top", "tb_top", ["-f", "formal/gtw_props.f", "-f", "dv/top/tb.f"])]
+    print(f"coverage: building and running the {args.block} testbenches in {work_root}", flush=True)
+    try:
+        top_list = top_tests(block)
+    except ReportError as error:
+        print(f"coverage: FAIL: {error}")
+        return 1
+    for test in block.left_out:
+        print(f"coverage: {block.top_name}:{test} is left out of this run, as the test plan explains",
+              flush=True)
+    top_name = block.top_name
+    benches = [(top_name, block.top_bench, block.file_list, block.top_sources)]
     # The unit builds take the cover file too, so a unit test can hit a cover point of its unit
-    benches += [(f"unit_{unit}", f"tb_{unit}", [f"dv/unit/{unit}/tb_{unit}.sv", COVER_SOURCE])
-                for unit in unit_benches()]
-    tests = {"top": [(f"top_{test}", seed, [f"+TEST={test}", f"+OUTDIR={work_root}"])
-                     for test, seed in top_tests()]}
-    tests.update({f"unit_{unit}": [(f"unit_{unit}", "1", [])] for unit in unit_benches()})
+    benches += [(f"unit_{unit}", f"tb_{unit}", block.file_list,
+                 [f"dv/unit/{unit}/tb_{unit}.sv", block.cover_source])
+                for unit in unit_benches(block)]
+    tests = {top_name: [(f"{top_name}_{test}", seed, [f"+TEST={test}", f"+OUTDIR={work_root}"])
+                        for test, seed in top_list]}
+    tests.update({f"unit_{unit}": [(f"unit_{unit}", "1", [])] for unit in unit_benches(block)})
+    build_slots = len(benches) if block.all_builds_at_once else max(1, args.jobs // 4)
     data_files = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as build_pool, \
+    waiting = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=build_slots) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
         builds = {build_pool.submit(build, work_root, *item, args.optimize) for item in benches}
         runs = set()
@@ -192,17 +306,19 @@ def main():
             for job in done:
                 if job in builds:
                     builds.remove(job)
-                    name, status, binary, seconds = job.result()
+                    name, status, binary, seconds, cpu = job.result()
+                    cpu_total += cpu
                     log = work_root / name / "build.log"
                     print(f"  {name}: {'built' if status == 0 else f'BUILD FAILED (log {log})'}"
                           f" in {seconds:.0f} s", flush=True)
                     failed += status != 0
                     if status == 0:
-                        runs |= {run_pool.submit(run, work_root, test, binary, seed, plusargs)
-                                 for test, seed, plusargs in tests[name]}
+                        waiting += [(test, binary, seed, plusargs)
+                                    for test, seed, plusargs in tests[name]]
                     continue
                 runs.remove(job)
-                name, passed, data, seconds = job.result()
+                name, passed, data, seconds, cpu = job.result()
+                cpu_total += cpu
                 if passed and not data.exists():
                     passed = False
                     verdict = "FAILED (no coverage data)"
@@ -213,8 +329,19 @@ def main():
                 if data.exists():
                     data_files.append(data)
 
+            # Start waiting runs on free workers, the block's longest runs first
+            waiting.sort(key=lambda item: (block.first_runs.index(item[0])
+                                           if item[0] in block.first_runs else len(block.first_runs)))
+            while waiting and len(runs) < args.jobs:
+                test, binary, seed, plusargs = waiting.pop(0)
+                runs.add(run_pool.submit(run, work_root, test, binary, seed, plusargs))
+
+    print(f"coverage: builds and runs took {time.monotonic() - started:.0f} s,"
+          f" {cpu_total:.0f} s CPU", flush=True)
+
+    missed_points = {}
     try:
-        # Merge the data into one lcov report and sum the RTL points
+        # Merge the data into one lcov report and sum the points of the block's RTL files
         info = work_root / "merged.info"
         info.unlink(missing_ok=True)
         if not data_files:
@@ -224,17 +351,17 @@ def main():
                                cwd=ROOT, capture_output=True, text=True)
         if merge.returncode != 0:
             raise ReportError(f"verilator_coverage failed: {merge.stderr.strip()}")
-        excluded = read_exclusions()
-        totals = summarize(info, excluded)
+        excluded = read_exclusions(block.exclusions, block.exclusions_required)
+        totals = summarize(info, excluded, set(rtl_files(block)), missed_points)
         if not totals:
             raise ReportError(f"no RTL points in {info}")
-        counts = read_cover_counts(sorted(data_files))
-        planned = planned_cover_points()
+        counts = read_cover_counts(sorted(data_files), block.cover_source)
+        planned = planned_cover_points(block.cover_section)
     except ReportError as error:
         print(f"coverage: FAIL: {error}")
         return 1
 
-    # Print the figures of each RTL file
+    # Print the figures of each RTL file, with the points missed where a file is below the target
     lines = [0, 0]
     branches = [0, 0]
     print(f"{'file':28} {'lines':>16} {'branches':>16}")
@@ -247,8 +374,18 @@ def main():
         branch_pct = 100.0 * branch_hit / max(branch_total, 1)
         print(f"{name:28} {line_hit:6}/{line_total:<6} {line_pct:5.1f}%"
               f" {branch_hit:6}/{branch_total:<6} {branch_pct:5.1f}%")
+        if line_pct < TARGET or branch_pct < TARGET:
+            missed_lines, missed_branches = missed_points.get(name, ([], []))
+            print(f"  missed lines: {line_ranges(missed_lines) or 'none'}")
+            print(f"  missed branch arms: {branch_places(missed_branches) or 'none'}")
     for (name, place), reason in sorted(excluded.items()):
         print(f"excluded {name}:{place}: {reason}")
+
+    # Keep every missed point of the block for a closer look
+    with (work_root / "missed.txt").open("w") as handle:
+        for name, (missed_lines, missed_branches) in sorted(missed_points.items()):
+            handle.write(f"{name} lines: {line_ranges(missed_lines)}\n")
+            handle.write(f"{name} branch arms: {branch_places(missed_branches)}\n")
 
     # Check every cover point of the test plan against the data
     missed = 0
@@ -267,7 +404,8 @@ def main():
     hit = len(planned) - missed
     passed = (line_pct >= TARGET and branch_pct >= TARGET and failed == 0 and missed == 0
               and not unlisted)
-    print(f"MEASURED coverage lines {line_pct:.1f}% branches {branch_pct:.1f}% (target {TARGET:.0f}%),"
+    label = "coverage" if args.block == "gigha" else f"{args.block} coverage"
+    print(f"MEASURED {label} lines {line_pct:.1f}% branches {branch_pct:.1f}% (target {TARGET:.0f}%),"
           f" cover points {hit} of {len(planned)} hit, {failed} tests or builds failed:"
           f" {'PASS' if passed else 'FAIL'}")
     return 0 if passed else 1
