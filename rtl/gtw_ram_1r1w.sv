@@ -36,7 +36,6 @@ module gtw_ram_1r1w #(
 
     logic [ROW_W-1:0]              rd_row;
     logic [ROW_W-1:0]              wr_row;
-    logic [ROW_W-1:0]              rd_row_r;
     logic [MACRO_ADDR_W-1:0]       rd_word;
     logic [MACRO_ADDR_W-1:0]       wr_word;
     logic [PADDED_W-1:0]           wr_data_padded;
@@ -70,13 +69,6 @@ module gtw_ram_1r1w #(
       end
     end
 
-    // Remember the row of the last read
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        rd_row_r <= rd_row;
-      end
-    end
-
     // Only the addressed row reads, so every other row keeps its last word.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(r);
@@ -96,7 +88,21 @@ module gtw_ram_1r1w #(
       end
     end
 
-    assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
+    // Select the row of the last read. With one row there is nothing to select, and the unreset
+    // row register would name a row past the array before the first read.
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) begin
+          rd_row_r <= rd_row;
+        end
+      end
+
+      assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
+    end else begin : g_one_row
+      assign o_rd_data = row_data[0][WIDTH-1:0];
+    end
   end else begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
