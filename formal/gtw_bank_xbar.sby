@@ -6,9 +6,9 @@ cover_lanes4
 
 [options]
 lanes2: mode prove
-lanes2: depth 4
+lanes2: depth 1
 lanes4: mode prove
-lanes4: depth 10
+lanes4: depth 1
 cover_lanes2: mode cover
 cover_lanes2: depth 8
 cover_lanes4: mode cover

@@ -19,6 +19,7 @@ module gtw_bank_xbar_fv
   localparam int unsigned SPAN_W = 6;
   localparam int unsigned SERVICE_W = 4;
   localparam logic [WAIT_W-1:0] WAIT_SAT = '1;
+  localparam int unsigned WAIT_BUDGET = 2 * (NUM_LANES - 1);
 
   logic                                        first_r = 1'b1;
   logic         [NUM_LANES-1:0][NUM_BANKS-1:0] pop;
@@ -119,6 +120,35 @@ module gtw_bank_xbar_fv
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
         for (int unsigned b = 0; b < NUM_BANKS; b++) begin
           assert (wait_r[l][b] == u_dut.age_r[b][l]);
+          assert (hold_r[l][b] == (wait_r[l][b] != '0));
+        end
+      end
+    end
+  end
+
+  // Bound the wait still ahead of each lane
+  // A lane must still let past every lane whose service count is below its own, at most once per
+  // record of difference, and every lane at its own count that wins the tie on age or number.
+  // Each grant to another lane lowers that sum by one at least, so the age plus the sum never
+  // exceeds WAIT_BUDGET. This makes the wait bound inductive in one step.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_budget_bank
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_budget_lane
+      logic [WAIT_W-1:0] ahead;
+
+      always_comb begin
+        logic signed [SERVICE_W-1:0] lead;
+        ahead = '0;
+        for (int unsigned j = 0; j < NUM_LANES; j++) begin
+          lead = $signed(SERVICE_W'(u_dut.service_r[b][l] - u_dut.service_r[b][j]));
+          if ((j != l) && (lead > 0)) begin
+            ahead = ahead + WAIT_W'(lead);
+          end else if ((j != l) && (lead == 0) && ((u_dut.age_r[b][j] > u_dut.age_r[b][l])
+              || ((u_dut.age_r[b][j] == u_dut.age_r[b][l]) && (j < l)))) begin
+            ahead = ahead + 1'b1;
+          end
+        end
+        if (i_rst_n) begin
+          assert (32'(u_dut.age_r[b][l]) + 32'(ahead) <= WAIT_BUDGET);
         end
       end
     end
