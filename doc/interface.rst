@@ -175,6 +175,11 @@ skipped. The skip takes about 60 cycles. An event that reaches its lane's end
 during the skip makes the tables non-empty and cancels it, and the windows
 then close one at a time under the close rule.
 
+A skip is not a flush for the close rule, because it holds no table. While
+the output stalls the skip's window-end record, the new current window can
+close, and the hand-over of its table to the flush scanner waits until the
+skip has finished.
+
 Close latency
 ~~~~~~~~~~~~~
 
@@ -203,6 +208,10 @@ event time. The block keeps the latest watermark of each of its 64 sources.
 * Enabling the block from idle makes every enabled source active at
   watermark zero and sets the effective watermark to zero, so windows wait
   until every enabled source has reported or timed out.
+* A watermark record still inside the block when such an enable is accepted
+  is taken either before the restart, which then clears it, or after it,
+  against watermark zero. Which one depends on its timing, and either way it
+  is counted once in one of the watermark counters.
 
 The block evaluates the minimum with a scan that visits one source per cycle,
 so the effective watermark follows a change within 64 cycles plus the
@@ -272,8 +281,10 @@ ad ID accepted for that window, unless events were dropped.
 
 Order of records:
 
-* The result records of one window come out in any order, followed by the
-  window's window-end record.
+* The result records of one window come out in an order that is free,
+  whatever banks, sub-tables and buckets hold their keys, followed by the
+  window's window-end record. You must not rely on the order in which a flush
+  visits the table.
 * Results of window ``w`` all come before any result of window ``w+1``.
 * Corrections are interleaved with results in any order, and a correction of
   a window may come after that window's window-end record.
@@ -282,14 +293,35 @@ While a flush is writing results, corrections get one output beat in eight
 when they have a record waiting. While the correction ring is more than half
 full, corrections go first.
 
+Records pass through an output stage of two records before they reach the
+port. A record that has entered the output stage stays in order and waits
+there while TREADY is low.
+
 Correction ring
 ---------------
 
 Late events, early events and spills go through one ring of 1,024 entries.
-Each of the eight sources of corrections (four lanes and four banks) has a
-two-entry staging buffer in front of the ring. An entry that finds its staging
-buffer full is dropped and counted, in events, in ``DROPPED_LATE`` (late and
-early events) or ``DROPPED_SPILL``. Ingest never waits for the ring.
+Each of the eight sources of corrections (four lanes and four banks) delivers
+at most one entry per cycle into its own two-entry staging buffer in front of
+the ring. In every cycle the ring takes the oldest staged entry of each of up
+to four sources, and no more entries than it has free. The sources take
+turns, and the order in which they are served is free. The ring sends at most
+one entry per cycle towards the output, and up to three entries can be on
+their way from the ring to the output stage. Ingest never waits for the ring.
+
+An entry is dropped when its staging buffer already holds two entries at the
+start of the cycle in which it arrives. An entry that leaves the buffer in the
+same cycle does not make room for it. A dropped entry is counted, in events,
+in ``DROPPED_LATE`` (late and early events) or ``DROPPED_SPILL``.
+
+While the ring has at least four free entries in every cycle and no more than
+four sources deliver in any cycle, every staged entry moves into the ring in
+the cycle after it arrives, so nothing is dropped. Late and early events alone
+come from the four lanes. When the output is stalled, the ring fills first,
+then the staging buffers, and the entries after that are dropped. With late
+and early events only, the block then holds 1,037 corrections: 1,024 in the
+ring, eight in the staging buffers of the lanes, three on their way to the
+output stage and two in it.
 
 Conservation
 ~~~~~~~~~~~~
@@ -312,8 +344,39 @@ not empty in any cycle of it), the numbers of records served to them in the
 interval differ by at most 4. A queue head is served within 8 cycles of
 becoming the head.
 
+Flush
+-----
+
+A close hands the table of the closed window to a flush, which writes the
+window's result records and then its window-end record. The table passes
+through the states of STATUS.TABLE0_STATE and STATUS.TABLE1_STATE, and the
+output port shows only the records themselves:
+
+==========================  ==========================================================
+Point                       What you can observe
+==========================  ==========================================================
+Close of window ``w``       CUR_WINDOW and CUR_START show window ``w+1`` from the
+                            cycle of the close, the table of parity ``w mod 2`` reads
+                            draining (1), IDLE is low, and WINDOWS_CLOSED counts the
+                            close.
+Start of the flush          The table reads flushing (2) once no update of ``w`` is
+                            left in the block. No port signal marks it. The first
+                            result record follows.
+End of the flush            The window-end record of ``w`` has entered the output
+                            stage. The table reads open (0), and events of window
+                            ``w+2`` are let in.
+==========================  ==========================================================
+
+The table of a window with no keys also passes through draining and
+flushing, and its flush writes only the window-end record. When the table
+reads open again, the window-end record of ``w`` has left the port or is one
+of the next two records to leave it. While TREADY stays low, a flush ends
+only if its window-end record still finds room in the output stage, so a
+flush of two or more results does not end. A skip-ahead writes its
+window-end record without changing the table states.
+
 Flush duration
---------------
+~~~~~~~~~~~~~~
 
 A flush reads 2,048 buckets at one per cycle and writes one result record per
 key. With the output always ready it takes at most ``max(2048, ceil(8 * K /
@@ -469,6 +532,10 @@ i    Name                    Counts
 23   CORRECTION_RECORDS      correction records written
 ===  ======================  ======================================================
 
+RESULT_RECORDS and CORRECTION_RECORDS count a record, and EVENTS_CORRECTED
+its events, when it enters the output stage, so while TREADY is low they can
+be up to two records ahead of the records that have left the port.
+
 Requests that meet
 ------------------
 
@@ -481,7 +548,10 @@ Requests that meet
   earlier. A configuration write after the enable gets SLVERR.
 * An AXI4-Lite read and write that complete in the same cycle: the read
   returns the value before the write.
-* Results and corrections of one window: order free, as above.
+* Results of one window among themselves, and results and corrections:
+  order free, as above.
+* An entry for the correction ring that arrives at a full staging buffer in
+  the cycle an entry leaves it: dropped, as above.
 * A record arriving in the cycle of a close: it is classified against the
   boundaries before the close, so a current event is counted in the closing
   window. From the next cycle on, the same event time is late.

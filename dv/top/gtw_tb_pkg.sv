@@ -23,6 +23,11 @@ package gtw_tb_pkg;
   localparam int unsigned HEAD_WAIT_LIMIT = 8;
   localparam longint unsigned MAX32 = 64'hFFFF_FFFF;
   localparam longint unsigned MAX48 = 64'hFFFF_FFFF_FFFF;
+  localparam int unsigned RING_ENTRIES = 1024;
+  localparam int unsigned RING_TAKE = 4;
+  localparam int unsigned STAGE_ENTRIES = 2;
+  localparam int unsigned RING_TO_OUTPUT = 3;
+  localparam int unsigned OUTPUT_STAGE = 2;
 
   // Input record types
   localparam int unsigned TYPE_IMPRESSION = 1;
@@ -75,7 +80,13 @@ package gtw_tb_pkg;
   localparam bit [31:0] STATUS_ENABLED = 32'h2;
   localparam bit [31:0] STATUS_IDLE = 32'h4;
   localparam bit [31:0] STATUS_DRAIN_DONE = 32'h8;
+  localparam int unsigned STATUS_TABLE0_LSB = 4;
   localparam int unsigned STATUS_REFUSE_LSB = 8;
+
+  localparam int unsigned TABLE_STATE_OPEN = 0;
+  localparam int unsigned TABLE_STATE_DRAINING = 1;
+  localparam int unsigned TABLE_STATE_FLUSHING = 2;
+  localparam int unsigned TABLE_STATE_CLEARING = 3;
 
   localparam int unsigned REFUSE_NONE = 0;
   localparam int unsigned REFUSE_LENGTH_ZERO = 1;
@@ -597,6 +608,7 @@ package gtw_tb_pkg;
     longint unsigned window_spill_events[longint];
     longint unsigned window_end_spilled[longint];
     longint unsigned window_end_cycle[longint];
+    longint unsigned window_end_beat[longint];
     longint last_read_window;
     longint unsigned close_latency_max;
     int unsigned bucket_keys[longint unsigned];
@@ -611,6 +623,13 @@ package gtw_tb_pkg;
     longint unsigned out_early_events;
     longint unsigned out_spill_events;
     longint unsigned out_window_ends;
+    longint unsigned out_beats;
+    longint unsigned side_out_cycles[$];
+
+    // Flush of each table seen under way by a STATUS read, and the output count when it next read open
+    longint flush_seen_window[2];
+    bit flush_open_seen[2];
+    longint unsigned flush_open_beats[2];
     longint unsigned out_skips;
     longint unsigned out_spilled_keys;
     bit saturated;
@@ -666,6 +685,7 @@ package gtw_tb_pkg;
       window_spill_events.delete();
       window_end_spilled.delete();
       window_end_cycle.delete();
+      window_end_beat.delete();
       last_read_window = 0;
       close_latency_max = 0;
       bucket_keys.delete();
@@ -678,6 +698,13 @@ package gtw_tb_pkg;
       out_early_events = 0;
       out_spill_events = 0;
       out_window_ends = 0;
+      out_beats = 0;
+      side_out_cycles.delete();
+      foreach (flush_seen_window[parity]) begin
+        flush_seen_window[parity] = -1;
+        flush_open_seen[parity] = 0;
+        flush_open_beats[parity] = 0;
+      end
       out_skips = 0;
       out_spilled_keys = 0;
       saturated = 0;
@@ -834,6 +861,71 @@ package gtw_tb_pkg;
       eff_read = value;
     endfunction
 
+    // STATUS read during a run: the flush of one window at a time, IDLE only with both tables open, and a
+    // table read open only once the window-end record of its flush is within two records of the port.
+    // covered_at_start is covered_upto when the read was issued.
+    function void note_status(longint unsigned cycle, bit [31:0] status, longint covered_at_start);
+      int unsigned state[2];
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        state[parity] = status[STATUS_TABLE0_LSB + 2 * parity +: 2];
+        if (state[parity] == TABLE_STATE_CLEARING)
+          tb_error($sformatf("cycle %0d: table %0d reads clearing during a run (STATUS %h)", cycle, parity, status));
+      end
+      if (state[0] inside {TABLE_STATE_DRAINING, TABLE_STATE_FLUSHING} &&
+          state[1] inside {TABLE_STATE_DRAINING, TABLE_STATE_FLUSHING})
+        tb_error($sformatf("cycle %0d: both tables read draining or flushing (STATUS %h)", cycle, status));
+      if ((status & STATUS_IDLE) != 0 && (state[0] != TABLE_STATE_OPEN || state[1] != TABLE_STATE_OPEN))
+        tb_error($sformatf("cycle %0d: STATUS reads idle with a table not open (STATUS %h)", cycle, status));
+
+      // Name the window of a flush under way only where one window of the parity can be it. It has closed,
+      // so it lies below cur_hi, and its window-end record had not left the port when the read was issued.
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        longint first = covered_at_start;
+        if ((first & 1) != longint'(parity)) first++;
+        if (state[parity] inside {TABLE_STATE_DRAINING, TABLE_STATE_FLUSHING}) begin
+          if (first < cur_hi && first + 2 >= cur_hi && first >= covered_upto) begin
+            if (flush_seen_window[parity] == first && flush_open_seen[parity])
+              tb_error($sformatf("cycle %0d: table %0d reads busy again after the flush of window %0d ended",
+                                 cycle, parity, first));
+            flush_seen_window[parity] = first;
+            flush_open_seen[parity] = 0;
+          end
+        end else if (state[parity] == TABLE_STATE_OPEN && flush_seen_window[parity] >= 0 && !flush_open_seen[parity])
+        begin
+          flush_open_seen[parity] = 1;
+          flush_open_beats[parity] = out_beats;
+        end
+      end
+    endfunction
+
+    // Window-end record of a flush seen under way: at most two records after the table read open
+    function void check_flush_end(longint unsigned cycle, longint window, longint unsigned covered);
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        longint seen = flush_seen_window[parity];
+        if (seen < window || seen >= window + longint'(covered)) continue;
+        if (flush_open_seen[parity] && out_beats > flush_open_beats[parity] + OUTPUT_STAGE)
+          tb_error($sformatf("cycle %0d: window-end of window %0d is record %0d, table %0d read open after record %0d",
+                             cycle, seen, out_beats, parity, flush_open_beats[parity]));
+        flush_seen_window[parity] = -1;
+        flush_open_seen[parity] = 0;
+      end
+    endfunction
+
+    // Most late and early events waiting at once between the port and the output. The ring holds at
+    // most this many, because a dropped event never enters it.
+    function longint unsigned side_waiting_peak();
+      longint unsigned peak = 0;
+      longint unsigned accepted = 0;
+      int unsigned out_index = 0;
+      foreach (events[index]) begin
+        if (!(events[index].status inside {STATUS_LATE, STATUS_EARLY})) continue;
+        accepted++;
+        while (out_index < side_out_cycles.size() && side_out_cycles[out_index] < events[index].cycle) out_index++;
+        if (accepted - out_index > peak) peak = accepted - out_index;
+      end
+      return peak;
+    endfunction
+
     // Accepted beat of one port
     function void accept_beat(longint unsigned cycle, int unsigned port, bit [BEAT_W-1:0] data,
                               bit [KEEP_W-1:0] keep);
@@ -946,6 +1038,7 @@ package gtw_tb_pkg;
         tb_error($sformatf("cycle %0d: output record of kind %0d outside a run", cycle, record.kind));
         return;
       end
+      out_beats++;
       if (file_handle != 0)
         $fdisplay(file_handle, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, record.kind, record.flags,
                   record.source, window, record.ad, record.impressions, record.clicks, record.cost,
@@ -1042,9 +1135,12 @@ package gtw_tb_pkg;
       if (window + longint'(covered) > cur_hi)
         tb_error($sformatf("cycle %0d: window %0d closed before the close rule allowed it (bound %0d)", cycle,
                            window + longint'(covered) - 1, cur_hi));
+      check_flush_end(cycle, window, covered);
       window_end_spilled[window] = spilled_field;
-      for (longint covered_window = window; covered_window < window + longint'(covered); covered_window++)
+      for (longint covered_window = window; covered_window < window + longint'(covered); covered_window++) begin
         window_end_cycle[covered_window] = cycle;
+        window_end_beat[covered_window] = out_beats;
+      end
       covered_upto = window + longint'(covered);
       raise_lo(covered_upto, cycle);
     endfunction
@@ -1071,6 +1167,7 @@ package gtw_tb_pkg;
         return;
       end
       window = events[index].window;
+      side_out_cycles.push_back(cycle);
       key = tally_key(window, record.ad);
       tally[key].fix_impressions += record.impressions;
       tally[key].fix_clicks += record.clicks;
@@ -1174,6 +1271,12 @@ package gtw_tb_pkg;
       if (sure_late_missing + sure_early_missing > counter[CNT_DROPPED_LATE])
         tb_error($sformatf("%0d certainly late and %0d certainly early events left no correction (%0d dropped)",
                            sure_late_missing, sure_early_missing, counter[CNT_DROPPED_LATE]));
+
+      // Without spills only the four lanes deliver to the ring, so nothing may drop while it keeps four entries free
+      if (counter[CNT_EVENTS_SPILLED] == 0 && counter[CNT_DROPPED_LATE] != 0 &&
+          side_waiting_peak() <= RING_ENTRIES - RING_TAKE)
+        tb_error($sformatf("%0d late or early events dropped, but at most %0d were ever waiting for the output",
+                           counter[CNT_DROPPED_LATE], side_waiting_peak()));
 
       // Spilled keys found both of their buckets full
       foreach (spilled_keys[key]) begin

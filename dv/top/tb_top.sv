@@ -381,7 +381,9 @@ module tb_top;
     endtask
 
     static task automatic read_status(output bit [31:0] status);
+      longint covered_at_start = (model != null) ? model.covered_upto : 0;
       reg_read_ok(REG_STATUS, status);
+      if (model != null && model.active) model.note_status(cycle, status, covered_at_start);
     endtask
 
     static task automatic read_cur_window(output longint window);

@@ -154,8 +154,8 @@ class packing_steps;
     endcase
   endfunction
 
-  // Place of a bucket in one candidate scan order. The specification does not give the order in
-  // which the flush visits the 2,048 buckets, so the 2,0,0 pattern is laid out in several.
+  // Place of a bucket in one candidate scan order. The specification leaves the order in which the
+  // flush visits the 2,048 buckets free, so the 2,0,0 pattern is laid out in several.
   static function automatic int unsigned scan_position(int unsigned order, int unsigned bank, int unsigned table_index,
                                                        int unsigned bucket);
     case (order)

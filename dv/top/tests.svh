@@ -9,6 +9,7 @@
 `include "test_windows.svh"
 `include "test_modes.svh"
 `include "test_packing.svh"
+`include "test_stall.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -42,6 +43,8 @@ task automatic run_named_test(string name);
     "flush_duration": test_flush_duration();
     "bucket_fill": test_bucket_fill();
     "zero_cost": test_zero_cost();
+    "flush_status": test_flush_status();
+    "late_drop": test_late_drop();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
