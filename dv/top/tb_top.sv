@@ -335,7 +335,9 @@ module tb_top;
                                   output bit [1:0] response);
     int unsigned ticket = write_issued++;
     write_requests.push_back('{address, data, strobe});
-    wait (write_served > ticket);
+    // Loop on the count instead of a wait, because Verilator keeps a local of a wait condition in static storage
+    // when it inlines this task into a class method, so that concurrent callers would share one ticket
+    while (write_served <= ticket) @(write_served);
     response = write_responses.pop_front();
   endtask
 
@@ -346,7 +348,8 @@ module tb_top;
   task automatic reg_read(input bit [ADDR_W-1:0] address, output bit [31:0] data, output bit [1:0] response);
     int unsigned ticket = read_issued++;
     read_requests.push_back('{address, 32'h0, 4'h0});
-    wait (read_served > ticket);
+    // Loop on the count as in reg_write_strobe
+    while (read_served <= ticket) @(read_served);
     data = read_data_queue.pop_front();
     response = read_responses.pop_front();
   endtask
