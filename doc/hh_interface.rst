@@ -222,7 +222,7 @@ with an empty copy and a clear slot takes under 64 cycles.
 
 Pane ``c+2`` opens only after the report of pane ``c``. The hand-over
 follows a close within 80 cycles once the pane's last queued events have
-been counted. With events arriving in time order at ``R`` milliseconds of
+been counted and any skip before it has finished. With events arriving in time order at ``R`` milliseconds of
 event time per cycle, events of pane ``c+2`` never wait when
 ``(PANE_LEN - LATENESS) / R`` is at least 4,400 cycles (the report duration,
 the close latency and the time to the hand-over).
@@ -237,6 +237,10 @@ key whose keep estimate had fallen to zero. The skip writes one report-end
 record with the skip flag set, the first pane skipped in its pane field, the
 number of panes skipped in its panes-covered field, and zero results and
 candidates. No probe or clear is done.
+
+A skip holds no slot, so it does not hold back the close of the new current
+pane. While the output stalls the skip's record, that pane can close, and
+its hand-over waits until the skip has finished.
 
 Drain
 ~~~~~

@@ -17,6 +17,7 @@ package gtw_hh_tb_pkg;
   localparam longint unsigned HH_INIT_LIMIT = 2_000;
   localparam longint unsigned HANDOVER_SLACK = 2;
   localparam longint unsigned HANDOVER_LATENCY = 80;
+  localparam longint unsigned CLOSE_DONE_SLACK = 2;
   localparam longint unsigned QUEUE_DRAIN_SLACK = 100;
   localparam longint unsigned REPORT_LIMIT = 4_096;
   localparam longint unsigned EMPTY_REPORT_LIMIT = 64;
@@ -310,6 +311,8 @@ package gtw_hh_tb_pkg;
     bit check_drain_count = 0;
     longint unsigned close_latency_max = 0;
     longint unsigned latency_error_pane = NEVER;
+    longint wm_cur_hi = 0;
+    longint unsigned wm_hi_time[$];
 
     // Events by pane, classified when their pane is handed over
     int unsigned events_seen = 0;
@@ -421,6 +424,9 @@ package gtw_hh_tb_pkg;
       drain_pane = 0;
       close_latency_max = 0;
       latency_error_pane = NEVER;
+      wm_cur_hi = 0;
+      wm_hi_time.delete();
+      wm_hi_time.push_back(cycle);
       events_seen = 0;
       pane_events.delete();
       pane_final.delete();
@@ -488,10 +494,15 @@ package gtw_hh_tb_pkg;
         longint oldest = cur_first;
         hh_handover handed = null;
         foreach (handovers[position]) if (handovers[position].cycle + 2 <= first) handed = handovers[position];
-        if (cur_first > 0 && (handed == null || (handed.scan && handed.pane < cur_first - 1))) oldest = cur_first - 1;
+        if (cur_first > 0 && (handed == null || last_handed(handed) < cur_first - 1)) oldest = cur_first - 1;
         for (longint pane = oldest; pane <= cur_last + cfg.panes; pane++) may_marks[pane] = 1;
         for (longint pane = cur_last; pane <= cur_first + cfg.panes; pane++) must_marks[pane] = 1;
       end
+    endfunction
+
+    // Last pane that a hand-over covers, where a skip covers every pane up to the one it opens
+    function longint last_handed(hh_handover item);
+      return item.scan ? item.pane : cur_at(item.cycle) - 1;
     endfunction
 
     function void note_top_k(int index);
@@ -539,16 +550,35 @@ package gtw_hh_tb_pkg;
       now = cycle;
       if (!active) return;
       ingest.note_cycle(cycle, stall0, stall1);
+      note_watermark_bound(cycle);
       check_close_latency(cycle);
     endfunction
 
-    // Cycle at which the rule let the current pane close, once the report before it has finished
+    // The latency bound holds for closes by the watermark rule. The bound of the ingest model also
+    // counts force-closes by events that may turn out early, so the watermark panes are kept apart.
+    function void note_watermark_bound(longint unsigned cycle);
+      longint reached;
+      if (ingest.eff_hi < cfg.origin + cfg.lateness) return;
+      reached = cfg.window_of(ingest.eff_hi - cfg.lateness);
+      while (wm_cur_hi < reached) begin
+        wm_cur_hi++;
+        wm_hi_time.push_back(cycle);
+      end
+    endfunction
+
+    // Cycle at which the watermark rule let the current pane close, once the report before it has
+    // finished. A skip that opened the pane holds back no close, so only the skip itself counts.
     function longint unsigned close_due();
       longint unsigned due;
-      if (draining || cur + 1 > ingest.cur_hi) return NEVER;
-      due = ingest.hi_time[cur + 1];
+      if (draining || cur + 1 > wm_cur_hi) return NEVER;
+      due = wm_hi_time[cur + 1];
       if (cur >= 1) begin
-        if (handovers.size() == 0 || handovers[$].pane != cur - 1 || handovers[$].done_cycle == NEVER) return NEVER;
+        if (handovers.size() == 0) return NEVER;
+        if (!handovers[$].scan && last_handed(handovers[$]) == cur - 1) begin
+          if (cur_edge[$] > due) due = cur_edge[$];
+          return due;
+        end
+        if (handovers[$].pane != cur - 1 || handovers[$].done_cycle == NEVER) return NEVER;
         if (handovers[$].done_cycle > due) due = handovers[$].done_cycle;
       end
       return due;
@@ -736,15 +766,30 @@ package gtw_hh_tb_pkg;
         tb_error($sformatf("cycle %0d: hand-over of pane %0d, which has not closed (current pane %0d)", cycle, pane,
                            cur));
 
-      // The hand-over follows the close once the queued events of the pane are counted
+      // The hand-over follows the close once the queued events of the pane are counted and the skip
+      // before it, if any, has finished. A skip holds no slot, so the pane may have closed while the
+      // output still held the skip's record.
       if (scan && close_edge.exists(pane)) begin
         longint unsigned closed = close_edge[pane];
         longint unsigned quiet_from = (closed > QUEUE_DRAIN_SLACK) ? closed - QUEUE_DRAIN_SLACK : 0;
-        if (cycle - closed > handover_latency_max) handover_latency_max = cycle - closed;
-        if (cycle - closed > HANDOVER_LATENCY + QUEUE_DRAIN_SLACK && !ingest.stalled_between(0, quiet_from, cycle) &&
-            !ingest.stalled_between(1, quiet_from, cycle))
-          tb_error($sformatf("cycle %0d: hand-over of pane %0d comes %0d cycles after its close", cycle, pane,
-                             cycle - closed));
+        longint unsigned skip_done = 0;
+        longint unsigned start;
+        longint unsigned deadline;
+        if (handovers.size() > 0 && !handovers[$].scan)
+          skip_done = (handovers[$].done_cycle == NEVER) ? cycle : handovers[$].done_cycle;
+        start = (skip_done > closed) ? skip_done : closed;
+        deadline = (skip_done > closed + QUEUE_DRAIN_SLACK) ? skip_done : closed + QUEUE_DRAIN_SLACK;
+        deadline += HANDOVER_LATENCY;
+        if (cycle - start > handover_latency_max) handover_latency_max = cycle - start;
+        if (cycle > deadline && !ingest.stalled_between(0, quiet_from, cycle) &&
+            !ingest.stalled_between(1, quiet_from, cycle)) begin
+          if (skip_done > closed + QUEUE_DRAIN_SLACK)
+            tb_error($sformatf("cycle %0d: hand-over of pane %0d comes %0d cycles after the skip before it ended",
+                               cycle, pane, cycle - skip_done));
+          else
+            tb_error($sformatf("cycle %0d: hand-over of pane %0d comes %0d cycles after its close", cycle, pane,
+                               cycle - closed));
+        end
       end
       item.pane = pane;
       item.scan = scan;
@@ -785,6 +830,11 @@ package gtw_hh_tb_pkg;
       item.done_cycle = cycle;
       if (cycle - item.cycle > report_cycles_max) report_cycles_max = cycle - item.cycle;
       dones_matched++;
+
+      // Check that the next pane closed only after this report, where a skip holds back no close
+      if (item.scan && close_edge.exists(item.pane + 1) && close_edge[item.pane + 1] + CLOSE_DONE_SLACK < cycle)
+        tb_error($sformatf("cycle %0d: pane %0d closed at cycle %0d, before the report of pane %0d had finished",
+                           cycle, item.pane + 1, close_edge[item.pane + 1], item.pane));
 
       // The bound holds only for a report whose output was ready since the hand-over before it
       item.held = last_not_ready != NEVER && last_not_ready >= since;

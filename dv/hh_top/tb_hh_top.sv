@@ -554,7 +554,9 @@ module tb_hh_top;
                                output reg_answer_t answer, input bit at_once = 0);
     int unsigned ticket = write_issued++;
     write_requests.push_back('{address, data, strobe, at_once});
-    wait (write_served > ticket);
+    // Loop on the count instead of a wait, because Verilator keeps a local of a wait condition in static storage
+    // when it inlines this task into a class method, so that concurrent callers would share one ticket
+    while (write_served <= ticket) @(write_served);
     answer = write_answers.pop_front();
   endtask
 
@@ -562,7 +564,8 @@ module tb_hh_top;
     int unsigned ticket = read_issued++;
     reg_answer_t answer;
     read_requests.push_back('{address, 32'h0, 4'h0, 1'b0});
-    wait (read_served > ticket);
+    // Loop on the count as in reg_write_raw
+    while (read_served <= ticket) @(read_served);
     answer = read_answers.pop_front();
     data = answer.data;
     response = answer.response;

@@ -224,6 +224,7 @@ endfunction
 `include "test_rate.svh"
 `include "test_storm.svh"
 `include "test_review.svh"
+`include "test_soak.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -253,6 +254,7 @@ task automatic run_named_test(string name);
     "review_evict_readmit": test_review_evict_readmit();
     "review_threshold_lowered": test_review_threshold_lowered();
     "review_drain_enable": test_review_drain_enable();
+    "random_soak": test_random_soak();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -22,6 +22,9 @@ is the current pane. Events counted later add to it, and events counted earlier 
 A report must take at most 4,096 cycles from its hand-over to its done line when the output was
 always ready. The bench drives random TREADY in some tests, so a report is exempt from the bound
 when a held line falls between the hand-over before it and its done line.
+
+The next pane closes only after the done line of a report. A skip holds no slot, so a pane may close
+while the output still holds the skip's record, and only its hand-over waits for the skip's done line.
 """
 
 import random
@@ -315,7 +318,9 @@ def check_timeline(run, reports, fail):
             release[report.pane:last + 1] = report.cycle + CLEAR_CYCLES
             continue
         release[report.pane:last + 1] = report.done
-        if last + 1 < closed and close_cycle[last + 1] + DONE_SLACK < report.done:
+
+        # A skip holds no slot, so the pane after it may close while the output still holds its record
+        if not report.skip and last + 1 < closed and close_cycle[last + 1] + DONE_SLACK < report.done:
             fail(f"pane {last + 1} closes at cycle {close_cycle[last + 1]}, before the report of pane {report.pane} "
                  f"is done at cycle {report.done}")
     release[:closed - 1] = np.minimum(release[:closed - 1], close_cycle[1:])
@@ -585,7 +590,7 @@ class Engine:
         self.draining, self.drain_closes, self.drained = False, 0, False
         self.marks, self.lowered = set(), set()
         self.lane, self.history, self.reports = deque(), {}, []
-        self.slow = ()
+        self.slow, self.skip_hold, self.skip_done = (), 0, -1
         self.emit(cycle, "run " + " ".join(map(str, run)))
         self.emit(cycle, f"threshold {cycle} {threshold}")
         self.emit(cycle, f"topk {cycle} {topk}")
@@ -692,7 +697,7 @@ class Engine:
         self.emit(cycle, f"close {cycle} {self.current}")
         self.counters[PANES_CLOSED] += 1
         self.counters[FORCE_CLOSES] += forced
-        self.due, self.force_pane = (cycle + 2, self.current), None
+        self.due, self.force_pane = (max(cycle + 2, self.skip_done), self.current), None
         self.current += 1
 
     def report(self, cycle, pane):
@@ -748,17 +753,20 @@ class Engine:
         for pane in range(first, target):
             self.emit(cycle, f"close {cycle} {pane}")
         self.emit(cycle + 1, f"handover {cycle + 1} {first} 0")
+        if self.skip_hold:
+            self.emit(cycle + 2, f"held {cycle + 2}")
         end = (KIND_REPORT_END | FLAG_SKIP << 8 | self.panes << 24 | first << 32 | (target - first) << 96
                | self.threshold << 128 | (self.start(first) & MAX48) << 208)
-        self.emit(cycle + 2, f"record {cycle + 2} {end:064x}")
+        self.emit(cycle + 2 + self.skip_hold, f"record {cycle + 2 + self.skip_hold} {end:064x}")
         for index in (PANES_CLOSED, SKIP_AHEADS, REPORTS):
             self.counters[index] += 1
         if any(key is not None for table in self.tables for key in table):
             raise RuntimeError("the model skipped with candidates left")
         self.marks.clear()
         self.current, self.handed, self.force_pane = target, target - 1, None
-        self.busy_until, self.opens = cycle + 3, target + 1
-        self.emit(self.busy_until, f"done {self.busy_until}")
+        # The skip holds no slot, so only the next hand-over waits for its record to leave
+        self.busy_until, self.opens, self.skip_done = cycle + 3, target + 1, cycle + 3 + self.skip_hold
+        self.emit(self.skip_done, f"done {self.skip_done}")
 
     def preload(self, cycle, key, pane, value):
         bank, cells = self.cells(key)
@@ -769,10 +777,10 @@ class Engine:
 
 
 def drive(rng, start, run, threshold, topk, cycles, keys, skew, load, gap=None, forces=(), writes=(), preloads=(),
-          slow=(), cut=None):
+          slow=(), cut=None, skip_hold=0):
     """Run the model on synthetic traffic and return its lines and facts."""
     engine = Engine(run, threshold, topk, start)
-    engine.slow = slow
+    engine.slow, engine.skip_hold = slow, skip_hold
     origin, length = run[0], run[1]
     base = lambda cycle: (origin - length // 2 + (cycle - start) // 2
                           + (gap[1] * length if gap and cycle >= gap[0] else 0))
@@ -825,6 +833,37 @@ def synthesize():
     second, refusing = drive(rng, 40000, (100000, 400, 50, 2, 3), 2, 8, 8000, keys[:400], 1, 0.35)
     third, _ = drive(rng, 60000, (0, 300, 20, 6, 1), 5, 3, 6000, keys, 3, 0.3, cut=64200)
     return first + second + third, engine, refusing
+
+
+def report_done_before_close(lines, after=0, delay=300):
+    """Line of the done of a report, not a skip, after a cycle, that the next close follows within the delay."""
+    scan, done = None, None
+    for at, line in enumerate(lines):
+        fields = line.split()
+        if fields[0] == "handover":
+            scan = fields[3] == "1"
+        elif fields[0] == "done":
+            done = at if scan and int(fields[1]) > after else None
+        elif fields[0] == "close" and done is not None:
+            if int(fields[1]) + DONE_SLACK < int(lines[done].split()[1]) + delay:
+                return done
+            done = None
+    raise RuntimeError("no report is done shortly before the next close")
+
+
+def closes_during_skips(lines):
+    """Closes between the hand-over of a skip and its done line, less the slack, and the last skip's done."""
+    found, skip_from, closes, last_done = [], None, [], 0
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "handover":
+            skip_from, closes = (int(fields[1]) if fields[3] == "0" else None), []
+        elif fields[0] == "close" and skip_from is not None:
+            closes.append(int(fields[1]))
+        elif fields[0] == "done" and skip_from is not None:
+            found += [at for at in closes if skip_from < at < int(fields[1]) - DONE_SLACK]
+            skip_from, last_done = None, int(fields[1])
+    return found, last_done
 
 
 def selftest():
@@ -890,10 +929,9 @@ def selftest():
     def lost_preload(copy):
         copy[:] = [line for line in copy if not line.startswith("preload")]
 
-    def early_close(copy):
-        at = next(at for at, line in enumerate(copy) if line.startswith("done")
-                  and any(other.startswith(f"close {line.split()[1]} ") for other in copy[at + 1:at + 3]))
-        copy[at] = f"done {int(copy[at].split()[1]) + 300}"
+    def early_close(copy, after=0, delay=300):
+        at = report_done_before_close(copy, after, delay)
+        copy[at] = f"done {int(copy[at].split()[1]) + delay}"
 
     # Every corrupted copy must fail with the expected message
     corruptions = [("wrong estimate", wrong_estimate, "has estimate"), ("wrong rank order", rank_order, "ranks"),
@@ -926,7 +964,26 @@ def selftest():
     print(f"self-test: slow report with the output held: {len(failures)} failures")
     if failures:
         problems.append("slow report with the output held")
-    checks = len(corruptions) + 2
+
+    # A pane may close while the output holds the skip's record, but not while it holds a report
+    rng = random.Random(7)
+    held_skip, _ = drive(rng, 120000, (5000, 1000, 100, 3, 3), 12, 16, 26000, rng.sample(range(1 << 32), 1000), 4,
+                         0.33, gap=(134000, 6, 5000), skip_hold=3000)
+    during, skip_done = closes_during_skips(held_skip)
+    failures = check_lines(held_skip, lambda text: None)[1]
+    print(f"self-test: close during a held skip: {len(during)} closes inside the skip, {len(failures)} failures"
+          f"{': ' + failures[0] if failures else ''}")
+    if not during or failures:
+        problems.append("close during a held skip")
+    copy = list(held_skip)
+    early_close(copy, skip_done, 1000)
+    failures = check_lines(copy, lambda text: None)[1]
+    caught = [text for text in failures if "before the report of pane" in text]
+    print(f"self-test: close during a report after a held skip: {len(failures)} failures, "
+          f"{'caught: ' + caught[0] if caught else 'NOT CAUGHT'}")
+    if not caught:
+        problems.append("close during a report after a held skip")
+    checks = len(corruptions) + 4
     print(f"self-test: {checks - len(problems)} of {checks} checks passed, "
           f"{'FAILED: ' + ', '.join(problems) if problems else 'passed'}")
     return 1 if problems else 0
