@@ -6,8 +6,14 @@ initial state, with the RTL assertions on. Unit tests check one unit against a
 reference written in their own testbench. Top-level tests drive the block at
 its ports through bus models and check every output record against the
 transaction-level model and, for data tests, against an independent NumPy
-group-by of the event file (``dv/scripts/groupby.py``). The top-level tests
-were written from the interface specification without reference to the RTL.
+group-by of the event file (``dv/scripts/groupby.py``). The model also
+checks every STATUS read against the flush rules: at most one table is
+draining or flushing, IDLE is set only with both tables open, and once a
+table that was seen flushing reads open again, the window-end record of its
+window is at most two records from the port. At the end of a run without
+spills it fails a late or early event dropped while the ring always kept
+four entries free. The top-level tests were written from the interface
+specification without reference to the RTL.
 
 Use cases
 ---------
@@ -65,6 +71,14 @@ Corner cases
    * - Flush duration at 500 to 16,384 keys and with buckets holding 2, 0, 0
        entries in turn, against the specification's limit
      - ``top:flush_duration``, ``unit:flush_scanner``
+   * - Flush with the output stalled: the table state and the result counter
+       while the flush waits, and the window-end record within two records
+       of the table reading open, for a window with keys and an empty one
+     - ``top:flush_status``
+   * - Late events at four per cycle with the output stalled: none dropped
+       while the ring has room, then exactly those beyond the ring, the
+       staging buffers and the way to the output
+     - ``top:late_drop``, ``unit:side_ring``
    * - Sixteen keys filling one bucket pair, two more spilling, and a burst
        of all eighteen from four lanes with one cost saturating, while the
        other table flushes
@@ -147,16 +161,13 @@ that hit it most.
      - ``top:table_overflow``, ``top:spill_flush``
    * - ``c_late_drop_ring_loaded``
      - A late event dropped while the ring is more than half full
-     - ``unit:side_ring``
+     - ``top:late_drop``, ``unit:side_ring``
    * - ``c_output_stall_in_flush``
      - Output TVALID held without TREADY during a flush
-     - ``top:output_backpressure``, ``unit:out_merger``
+     - ``top:output_backpressure``, ``top:flush_status``, ``unit:out_merger``
    * - ``c_cost_saturated``
      - A result record with the saturated cost flag
      - ``top:cost_saturation``
-
-No top-level test drops a late event, so ``c_late_drop_ring_loaded`` is hit
-only by the unit test of the side ring.
 
 Proofs
 ------
@@ -178,7 +189,7 @@ steps of the base case and of the induction step.
        served within 4 records of each other over any interval
      - crossbar at 2 lanes and at 4 lanes, 2 banks
      - ``bank_xbar:lanes2``, ``bank_xbar:lanes4``
-     - k-induction, depth 4 and 10
+     - k-induction, depth 1
    * - The effective watermark never decreases except at a restart
      - watermark tracker, 2 lanes, 2 sources
      - ``wm_tracker:prove``
@@ -219,6 +230,20 @@ Each harness also has a cover task (``bank_xbar:cover_lanes2`` and
 ``bank_xbar:cover_lanes4`` for the crossbar, ``cover`` for the others) that
 must reach every cover statement of the harness, at depths from 8 to 30.
 
+The crossbar proofs hold in one induction step because the harness bounds,
+for every lane, its head age plus the grants that it must still let pass:
+at most one per record of difference to each lane whose service count is
+below its own, and one to each lane at its own count that wins the tie.
+Every grant to another lane lowers this sum, so age and sum together stay at
+most 2 for two lanes and 6 for four, and the wait bound follows. As in the
+conservation proofs below, a fault shows as a failed induction step.
+``bank_xbar:lanes4`` needs about 50 s of processor time. Run four tasks at a
+time by ``make formal`` on eight cores, it took 41 s beside the other three
+crossbar tasks, and 193 s in a run of every Gigha-TWA task while other jobs
+kept the load average near 45, well inside its 600 s limit. Under that load
+the earlier proof at depth 10 ran out of its 600 s. ``bank_xbar:lanes2``
+takes a few seconds.
+
 Both conservation sums are proved in steps, because one induction over
 many ten-bit sums did not finish in ten minutes. For the side ring, ghost
 counters follow the events held by each part of the unit: the lane stages,
@@ -242,3 +267,357 @@ reset.
 ``make ci`` runs ``make formal``, every task, four at a time.
 
 ``make mutants`` runs thirty deliberate one-line faults against their tests.
+
+Heavy-hitter engine proofs
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 28 18 20
+
+   * - Property
+     - Harness and size
+     - Task
+     - Method
+   * - A report probes every entry of its copy exactly once and no other
+       entry, and writes its report end before the done pulse
+     - reporter, 2 banks of 4 candidates, ``K`` up to 4
+     - ``hh_reporter:prove``
+     - k-induction, depth 1
+   * - With the output always ready and each bank taking a waiting probe
+       within four cycles, a report with ``N`` entries in its copy pulses
+       done within ``4N + 23`` cycles of the hand-over (55 at most), and a
+       skip within 3
+     - reporter, 2 banks of 4 candidates, ``K`` up to 4
+     - ``hh_reporter:bound``
+     - k-induction, depth 1
+   * - An output record keeps TVALID and TDATA until TREADY, results come in
+       rank order at or above ``T``, and the report end follows exactly
+       ``min(K, above T)`` results and counts them
+     - reporter, 2 banks of 4 candidates, ``K`` up to 4
+     - ``hh_reporter:prove``
+     - k-induction, depth 1
+   * - Events and records are conserved at every boundary: port, lanes, lane
+       exit, queues, crossbar, sketch banks and watermark FIFOs
+     - engine at the formal size
+     - ``hh_conservation:prove``
+     - k-induction, depth 1
+   * - Every watermark that the tracker takes is counted as stored or
+       regressed
+     - engine at the formal size
+     - ``hh_conservation:marks``
+     - k-induction, depth 1
+   * - Events accepted equal counted, late, early and in flight, and records
+       accepted equal events in, rejected, watermarks and in flight, each as
+       one sum
+     - engine at the formal size
+     - ``hh_conservation:sums``, ``hh_conservation:total``
+     - k-induction, depth 1
+   * - The cells equal an abstract map through the merge at every spacing
+       and across slots, and every write value, sum, minimum over rows and
+       probe result is the map's
+     - sketch bank, 2 rows of 4 cells, 4 candidates, 2 lanes, ``P`` from 1
+       to 6
+     - ``hh_sketch_bank:prove``
+     - k-induction, depth 1
+   * - An update writes only the own slot of the pane registered for its
+       parity, and a weight of zero writes nothing
+     - sketch bank, 2 rows of 4 cells, 4 candidates, 2 lanes, ``P`` from 1
+       to 6
+     - ``hh_sketch_bank:prove``
+     - k-induction, depth 1
+   * - No key is in the candidate table twice, an insert takes the lowest
+       free entry only for an absent key whose admission estimate reaches
+       ``T``, a refusal comes exactly when the table is full and the key
+       absent, and an eviction exactly when the keep estimate is below the
+       report threshold
+     - sketch bank, 2 rows of 4 cells, 4 candidates, 2 lanes, ``P`` from 1
+       to 6
+     - ``hh_sketch_bank:prove``
+     - k-induction, depth 1
+   * - Holds are at least four cycles apart, and a probe or clear step that
+       waits is taken within four cycles
+     - sketch bank, 2 rows of 4 cells, 4 candidates, 2 lanes, ``P`` from 1
+       to 6
+     - ``hh_sketch_bank:prove``
+     - k-induction, depth 1
+   * - A clear step never writes the own slot or an admission slot of an
+       update inside the bank
+     - sketch bank with the engine's clears
+     - ``hh_sketch_bank:clears``
+     - k-induction, depth 1
+   * - The merge at spacings of one to three cycles, a clear merged into an
+       update, every table action, a saturated slot and probe, waits of three
+       cycles and a finished clear are reached
+     - sketch bank with any clears and with the engine's clears
+     - ``hh_sketch_bank:cover``, ``hh_sketch_bank:cover_clears``
+     - cover, depth 20
+
+The reporter harness stands in for the banks with the timing of the sketch
+bank at 4 cells per row, and returns probe results with any key and
+estimate. A probe result returns seven cycles after its go. The harness
+assumes that a request that has waited three cycles is served in the fourth,
+because the bank holds its grant after two, and that a bank reports a slot
+clear done only while the clear runs and within 19 cycles of its start (four
+cycles per cell and three for the pipeline). It also assumes that a report
+is handed over only to an idle reporter that has finished its first clear,
+as window control does and as the reporter asserts in every top-level test.
+The bound tasks assume TREADY always high. The bound follows from these
+figures. The last probe goes by cycle ``4N + 1``, the clear starts by
+``4N + 3`` and ends by ``4N + 22``, and done follows in the next cycle, while
+the records end by ``4N + 16``. ``hh_reporter:cover`` reaches a full copy, a
+report cut to ``K`` results, a held result and a skip, and
+``hh_reporter:cover_bound`` reaches done at exactly the bound with a full
+copy.
+
+The engine's formal size has 1 port, 2 lanes, 2 banks, queue depth 2, 2 rows
+of 4 cells, 8 slots, 4 candidates per bank, ``K`` up to 4 and 2 watermark
+sources (``formal/gtw_hh_formal_top.sv``). The conservation harness starts
+the engine in reset and leaves every input free after that, register writes
+and later resets included, so every setting of the registers (``P`` from 1
+to 6 among them) is covered. As for Gigha-TWA, the conservation sums are
+proved in steps. ``hh_conservation:prove`` and ``hh_conservation:marks``
+prove their lemmas, ``hh_conservation:sums`` assumes them in the same cycle
+and proves the balances summed over all queues and FIFOs, and
+``hh_conservation:total`` assumes all of these and proves both sums over the
+whole engine. ``hh_conservation:cover`` reaches counted, dropped and
+rejected events, a judged watermark and a watermark in the tracker at a
+restart.
+
+``hh_conservation:marks`` found a lost watermark. An enable that starts a
+new run restarts the watermark tracker one cycle later, and a watermark
+popped in the cycle of the enable was still in the tracker's pick register
+during the restart, where it was neither stored nor counted. The tracker now
+keeps that watermark through the restart and judges it against the cleared
+table, and ``unit:wm_tracker`` restarts in the cycle after a pop on each lane.
+
+``hh_conservation:cover`` is the longest task at about 190 s of processor
+time, and each induction of the engine takes at most 90 s. Both harnesses bind
+the same properties into the engine's top-level tests
+(``formal/gtw_hh_props.f``), with the report bound taken at the full size
+(``4N + 4 x CELLS + 7``) and checked for every report during which TREADY
+stays high.
+
+The sketch bank harness compares the bank with an abstract map of every slot
+of every cell. The counters keep their 32 bits and saturate at 2^32-1,
+because the bank has no parameter that narrows them. At 4 cells per row the
+map holds the whole sketch, so the keys of updates are left free, and every
+key is symbolic rather than one of a few chosen keys. A shadow pipeline takes
+the values of each operation from the map as it passes stage 1. The harness
+checks the write value, the sums of every stage, the minimum over rows and
+the probe result against these values, and the RAM contents against the map
+except for the slot that stage 2 is writing. The map keeps a candidate table
+of its own, which decides every insert, refusal and eviction, and the valid
+bits and keys of the bank must match it.
+
+The harness assumes what the other units of the engine guarantee. The bank
+starts in reset, ``P`` is 1 to 6 while updates arrive, and the pane of a
+parity and ``P`` change only while no update of that parity is inside the
+bank. The crossbar grants nothing in a held cycle. A probe names a valid
+entry with no probe of it in flight, keeps its request until it goes and
+never overlaps a clear, and only one clear runs at a time. In
+``hh_sketch_bank:prove`` a clear may take any slots at any time, so the merge
+must also forward its zeros. ``hh_sketch_bank:clears`` allows only the clears
+of the engine. A clear of every slot runs while no update is inside the
+bank, and the clear of a report of pane ``c`` takes slot ``(c-P+1) mod 8``
+while pane ``c+1`` is open on the other parity, with no update of the parity
+of ``c`` and no change of pane or ``P`` until its last step has written. The
+concurrent twins in the engine's tests check the same properties against the
+RAM contents and the table of the bank itself.
+
+Heavy-hitter engine tests
+-------------------------
+
+The engine's top-level tests drive ``gtw_hh_top`` through the bus models of
+Gigha-TWA and check every record against a transaction-level model written
+from the Heavy-hitter engine interface specification. Data tests also check
+the reports against an independent NumPy computation over the event file
+(``dv/scripts/hh_groupby.py``). They run as ``hh:<test>`` on fixed seeds,
+with the properties of ``formal/gtw_hh_props.f`` bound as assertions. The
+unit tests check one unit of the engine against a reference in their own
+testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``hh:smoke``
+     - Two panes of heavy and light keys with ``P`` of 2, one reject of each
+       reason and a late event, then a drain: results, report ends and
+       counters
+   * - ``hh:registers``
+     - Identification and reset values, unmapped and read-only addresses,
+       byte strobes, the limits of THRESHOLD and TOP_K, every enable
+       refusal, a 48-bit origin, and configuration writes refused while
+       enabled or not idle
+   * - ``hh:reset_traffic``
+     - Reset in traffic and while a report waits for the output, an access
+       and an offered beat in the first cycle after it, then a clean run
+   * - ``hh:window_rules``
+     - Events at pane boundaries and at the watermark, with one late, one
+       early and one event two panes ahead that force-closes
+   * - ``hh:watermarks``
+     - Skewed sources, a source that stalls, idles out and rejoins low, and
+       ignored watermarks
+   * - ``hh:force_close_report``
+     - A force-close that arrives while the report before it waits for the
+       output
+   * - ``hh:skip``
+     - Skip-ahead over empty panes, a skip that waits for an old slot to
+       clear, marks removed by a skip, and a skip over 5,000 panes
+   * - ``hh:drain``
+     - Drains with data in one or both open panes, a drain requested while a
+       close waits, an enable during a drain, and a drain with no data
+   * - ``hh:short_panes``
+     - Panes shorter than a report, so that closes wait for reports and
+       events two panes ahead wait in their lanes
+   * - ``hh:threshold_change``
+     - ``T`` lowered in a pane, during a report and a few cycles either side
+       of a hand-over, raised in between, and lowered on the idle engine
+   * - ``hh:topk_change``
+     - ``K`` written during a report taking effect at the next hand-over,
+       values outside 1 to 32 refused, and ties at the ``K``-th place broken
+       by ad ID
+   * - ``hh:full_table``
+     - More keys of one bank above ``T`` than its candidate table holds, the
+       marks of the refusals, and the table filling again after evictions
+   * - ``hh:saturation``
+     - Slot counters preloaded near 2^32-1, saturated estimates and their
+       flag
+   * - ``hh:output_backpressure``
+     - Random TREADY and long stalls of the report stream under a Zipf
+       stream with faults
+   * - ``hh:p_sweep``
+     - ``P`` of 1, 3 and 6 over many panes, with each weight select
+   * - ``hh:line_rate_uniform``
+     - 200,000 events of 1,024 uniform keys at line rate for ``P`` of 1, 3
+       and 6: no back-pressure, the fairness bounds, queue peaks and exact
+       reports
+   * - ``hh:line_rate_zipf``
+     - The same with 12,288 Zipf keys, with back-pressure of at most 1%
+   * - ``hh:storm``
+     - All four lanes on one key, then Zipf keys all in one bank, with a
+       report every pane
+   * - ``hh:report_duration``
+     - A report of 128 candidates under heavy ingest with one saturated bank
+       against the limit of 4,096 cycles, then a report of an empty pane
+   * - ``hh:review_own_pane_admission``
+     - Events that reach their bank after their pane has closed are admitted
+       against their own pane
+   * - ``hh:review_skip_slots``
+     - A skip maps its new pane to its own slot, and no slot keeps data from
+       before the skip
+   * - ``hh:review_refusal_marks``
+     - A refusal of pane ``q`` marks the reports of panes ``q`` to ``q+P``
+       and no later one
+   * - ``hh:review_evict_readmit``
+     - A key evicted by its probe and admitted again before the probes end
+       is listed once and kept
+   * - ``hh:review_threshold_lowered``
+     - A lower ``T`` marks the reports from the oldest pane not handed over
+       up to ``c+P``
+   * - ``hh:review_drain_enable``
+     - An enable between drain rounds ends the drain after the report in
+       progress
+   * - ``hh:random_soak``
+     - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
+       weights, origin, sources) over many panes, each mixing Zipf and
+       uniform keys on both ports, late, early and rejected records, skewed,
+       stalled and regressed watermarks, force-closes during a report,
+       skip-aheads, a disable and resume, a drain ended by an enable, ``T``
+       lowered and raised, ``K`` changed, refused writes and output
+       back-pressure in random bursts, with every record, counter and status
+       read checked
+   * - ``unit:hh_sketch_bank``
+     - The bank at three sizes against a reference sketch and table:
+       thresholds, fill and refusal, eviction and re-admission order,
+       saturation, a clear beside probes, update spacings and the hold rule
+   * - ``unit:hh_reporter``
+     - The reporter against a reference: probe issue, ranking, records, slot
+       clears, has-data flags, incomplete marks, skips and restarts
+   * - ``unit:hh_regs``
+     - The register block against a model: map, reset values, strobes,
+       configuration guards, enable refusals, drain passes, THRESHOLD and
+       TOP_K, counters and peaks, and reset in traffic
+
+Heavy-hitter engine cover points
+--------------------------------
+
+The events below are cover properties on the engine's units and its top
+level (``dv/hh_top/gtw_hh_cover.sv``). ``make coverage`` binds them into the
+engine's top-level build and its unit tests, adds up the hits of each over
+the engine's tests and fails if one of them is never hit. The simulator runs
+of ``make test`` do not bind them. A hold counts as on a saturated bank when
+updates took the bank in both cycles that the probe or clear waited. The last
+column names the tests that hit each event most.
+
+The coverage run leaves out ``hh:line_rate_uniform`` and
+``hh:line_rate_zipf``. In the coverage build the two take about as long as
+all of the engine's other tests together, each about twice as long as the
+longest of those. Without them the line and branch figures of every engine
+file stay above the target and every cover point below is still hit. Both tests still run whole in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Event
+     - Tests that hit it
+   * - ``c_hh_refusal``
+     - An update refused because the candidate table of its bank is full
+     - ``hh:full_table``, ``hh:review_refusal_marks``,
+       ``unit:hh_sketch_bank``
+   * - ``c_hh_evict_readmit``
+     - A key evicted by a probe and admitted again to its bank before the
+       same report has finished
+     - ``hh:p_sweep``, ``hh:threshold_change``, ``hh:topk_change``
+   * - ``c_hh_hold_probe``
+     - A hold of a saturated bank for a waiting probe
+     - ``unit:hh_sketch_bank``, ``hh:p_sweep``, ``hh:short_panes``
+   * - ``c_hh_hold_clear``
+     - A hold of a saturated bank for a waiting slot clear
+     - ``hh:p_sweep``, ``unit:hh_sketch_bank``,
+       ``hh:output_backpressure``
+   * - ``c_hh_full_copy``
+     - A hand-over whose copy holds every candidate entry, 128 at full size
+     - ``hh:report_duration``, ``unit:hh_reporter``
+   * - ``c_hh_skip_end``
+     - A report-end record with the skip flag on the output
+     - ``hh:skip``, ``hh:short_panes``, ``hh:review_skip_slots``,
+       ``unit:hh_reporter``
+   * - ``c_hh_drain_three_reports``
+     - The third hand-over of one drain
+     - ``hh:p_sweep``, ``hh:drain``, ``hh:skip``,
+       ``hh:review_drain_enable``
+   * - ``c_hh_lowered_marks_waiting``
+     - A lower ``T`` that lands while a closed pane waits for its hand-over,
+       in a cycle without a hand-over
+     - ``hh:review_threshold_lowered``
+   * - ``c_hh_slot_saturated``
+     - An update whose weight takes a slot counter past 2^32-1
+     - ``hh:saturation``, ``unit:hh_sketch_bank``
+   * - ``c_hh_output_stall``
+     - Output TVALID held without TREADY during a report
+     - ``hh:output_backpressure``, ``hh:drain``, ``unit:hh_reporter``
+   * - ``c_hh_threshold_at_handover``
+     - A new ``T`` that lands in the cycle of a report's hand-over
+     - ``hh:threshold_change``
+   * - ``c_hh_force_in_report``
+     - A force-close request while a report runs
+     - ``hh:short_panes``, ``hh:force_close_report``, ``hh:window_rules``
+   * - ``c_hh_cell_spacing_1``
+     - An update that reads a cell written by the update one cycle before
+       it, forwarded from the RAM write stage
+     - ``unit:hh_sketch_bank``, ``hh:storm``, ``hh:p_sweep``
+   * - ``c_hh_cell_spacing_2``
+     - The same at two cycles, forwarded from the write log
+     - ``unit:hh_sketch_bank``, ``hh:storm``, ``hh:p_sweep``
+   * - ``c_hh_cell_spacing_3``
+     - The same at three cycles, read from the RAM after its write
+     - ``unit:hh_sketch_bank``, ``hh:storm``, ``hh:p_sweep``
+   * - ``c_hh_cell_spacing_4``
+     - The same at four cycles
+     - ``unit:hh_sketch_bank``, ``hh:storm``, ``hh:p_sweep``
