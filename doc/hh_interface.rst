@@ -222,8 +222,9 @@ with an empty copy and a clear slot takes under 64 cycles.
 
 Pane ``c+2`` opens only after the report of pane ``c``. The hand-over
 follows a close within 80 cycles once the pane's last queued events have
-been counted and any skip before it has finished. With events arriving in time order at ``R`` milliseconds of
-event time per cycle, events of pane ``c+2`` never wait when
+been counted and any skip before it has finished. With events arriving in
+time order at ``R`` milliseconds of event time per cycle, events of pane
+``c+2`` never wait when
 ``(PANE_LEN - LATENESS) / R`` is at least 4,400 cycles (the report duration,
 the close latency and the time to the hand-over).
 
