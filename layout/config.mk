@@ -35,7 +35,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 0.8
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
-export PLACE_DENSITY = 0.60
+# Spread the cells below the usual density, because the hold buffers on the input ports
+# otherwise crowd the middle of the pin edges past what global routing can fill.
+export PLACE_DENSITY = 0.50
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_reset.tcl
