@@ -14,18 +14,21 @@ Missed targets and weaknesses
 - Impression and click counters cannot reach saturation in a top-level test
   (2^32 events). Their saturation is tested in ``unit:counter_bank`` by
   preloading the RAM model.
-- No top-level test drops a late event with the ring loaded, so the cover
-  point ``c_late_drop_ring_loaded`` is hit only by ``unit:side_ring``.
-- The crossbar proof at four lanes (``bank_xbar:lanes4``) takes about two
-  minutes, and once took just over its 600 s limit on a machine loaded by
-  other jobs.
-- The conservation proofs end with a base case of depth 1, so a fault shows
-  as a failed induction step with no trace from reset. The conservation
-  harness reads the bank's stage registers as well as its ports.
-- The reduced-size layout synthesizes to 113,407 cells, above the 40,000 at
+- The crossbar and conservation proofs end with a base case of depth 1, so a
+  fault shows as a failed induction step with no trace from reset. The
+  conservation harness reads the bank's stage registers as well as its ports.
+- The end-to-end conservation proof (``conservation:prove``) needs about
+  230 s of processor time, and has the least margin of the proofs on a busy
+  machine. With other jobs keeping the load average near 45 on eight cores,
+  it ran past the 900 s limit of ``make formal`` among four tasks at a time,
+  and passed in 817 s when run alone.
+- The reduced-size layout synthesizes to 113,332 cells, above the 40,000 at
   which a block is laid out unit by unit, because only the tables, ring and
   source table shrink with the parameters. It routes and meets timing whole
-  (``make pnr``).
+  (``make pnr``), but with little room: with the cells placed at a density
+  of 0.60, the hold buffers on the input ports asked for up to 150% of the
+  routing capacity near the middle of a pin edge, and global routing
+  stopped. At a density of 0.50 it routes with no violation.
 - An earlier direct equivalence proof of the RTL against a routed netlist of
   an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
   258 frames. It was not reproduced: the direct proof passes at the old and
@@ -33,6 +36,34 @@ Missed targets and weaknesses
   response register is reset. That earlier run wrote its RTL reference after
   the layout, from the sources of that moment, which ``make pnr`` no longer
   does, but this was not shown to be the cause.
+
+Heavy-hitter engine
+-------------------
+
+- Timing at full size rests on the synthesis estimate (``make synth-hh``),
+  as for Gigha-TWA. Its setup slack of +302.2 ps meets the 300 ps target by
+  the smallest margin of any target of either block. The full-size engine is
+  not laid out.
+- A refusal of an update of pane ``q`` marks the reports of panes ``q`` to
+  ``q+P`` incomplete, one report more than a refusal can affect (design
+  review finding HD4). The rule is kept because it never leaves a report
+  unmarked that needs the mark.
+- The sketch bank's properties in the top-level tests read the RAM model's
+  array, which exists only in the flop build of the RAM wrapper, so a
+  top-level test built with ``GTW_RAM_MACROS`` cannot bind them.
+- The engine's proofs end with a base case of depth 1, as Gigha-TWA's do.
+  The sketch bank proofs take up to about 170 s of processor time each, and
+  up to 466 s of wall time with other jobs keeping the load average near 50
+  on eight cores, inside the 900 s limit of ``make formal``.
+- The soak test ``hh:random_soak`` checks the report-duration bound only on
+  reports whose output stayed ready, about a third of its reports, and the
+  report guarantee only on reports not marked incomplete, about 60% of them.
+- Two cover points, ``c_hh_lowered_marks_waiting`` and
+  ``c_hh_threshold_at_handover``, are hit once each over the engine's tests,
+  and a copy of 128 candidates is reached at the top level only by
+  ``hh:report_duration``. ``c_hh_evict_readmit`` is hit by ``hh:p_sweep``,
+  ``hh:threshold_change`` and ``hh:topk_change``, not by the review test
+  aimed at it, whose model checks pass.
 
 Failing tests
 -------------
