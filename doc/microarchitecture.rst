@@ -210,7 +210,10 @@ enabled, active sources. A watermark stored to a source that the current pass
 has already visited is folded into the running minimum. At the end of a pass
 that found an active source, ``o_eff_wm`` becomes the larger of its old value
 and the pass minimum. Reset and ``i_restart`` make every source active at
-zero, clear the effective watermark and restart the pass.
+zero, clear the effective watermark and restart the pass. Nothing is popped
+during ``i_restart``. A watermark popped in the cycle before it stays in the
+pick register through the restart and is judged against the cleared table in
+the next cycle, so every watermark popped is counted once.
 
 A watermark popped in cycle ``P`` is reflected in ``o_eff_wm`` by cycle
 ``P + 2 * NUM_SOURCES + 3``. Two passes are needed at worst, because a pass
