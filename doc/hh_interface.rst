@@ -50,9 +50,9 @@ Input records and ingest
 
 Input records, record checks, rejection reasons and TKEEP rules are those of
 the Gigha-TWA interface specification, sections Input records and Ingest
-flow control. The cost field is ignored. TREADY falls for the same causes as
-in Gigha-TWA, except that the flush is a report here and no correction ring
-exists.
+flow control. The cost, campaign and user ID fields are ignored. TREADY falls
+for the same causes as in Gigha-TWA, except that the flush is a report here
+and no correction ring exists.
 
 Key hash, banks and cells
 -------------------------
@@ -307,7 +307,7 @@ section Registers.
 Offset        Name                Access  Reset       Description
 ============  ==================  ======  ==========  ================================================
 0x000         ID                  RO      0x47544848  engine identifier
-0x004         VERSION             RO      0x00010000  major (31:16), minor (15:0)
+0x004         VERSION             RO      0x00010001  major (31:16), minor (15:0)
 0x008         PARAMS              RO      see below   built sizes
 0x00C         PARAMS_1            RO      see below   built sizes
 0x010         CTRL                RW      0           control bits, as Gigha-TWA

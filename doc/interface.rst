@@ -58,20 +58,28 @@ Input records
 
 Each ingest beat carries two 32-byte records: record 0 in bytes 0 to 31
 (TDATA bits 255:0) and record 1 in bytes 32 to 63. A record is little endian,
-so byte 0 of a record is its TDATA bits 7:0.
+so byte 0 of a record is its TDATA bits 7:0. Two record versions are
+accepted, and they differ only in bytes 20 to 31.
 
 =============  =======  ========  ==========================================================
 Field          Bytes    Bits      Legal values
 =============  =======  ========  ==========================================================
-version        0        7:0       1
+version        0        7:0       1 or 2
 type           1        15:8      1 impression, 2 click, 3 watermark
 source ID      2-3      31:16     any for events, below 64 and enabled for watermarks
 ad ID          4-7      63:32     any (the key)
 event time     8-13     111:64    milliseconds (for a watermark, the watermark)
 reserved       14-15    127:112   zero
 cost           16-19    159:128   micro-units, any
-reserved       20-31    255:160   zero
+campaign       20-21    175:160   any in version 2, reserved (zero) in version 1
+reserved       22-23    191:176   zero
+user ID        24-31    255:192   any in version 2, reserved (zero) in version 1
 =============  =======  ========  ==========================================================
+
+A version 1 record keeps bytes 20 to 31 reserved. A version 2 record carries
+a campaign number in bytes 20 and 21 and a 64-bit user ID in bytes 24 to 31.
+Gigha-TWA ignores the campaign and the user ID, so a version 2 record is
+counted like a version 1 record with the same other fields.
 
 The cost of every impression and click is added to its ad ID's cost sum. The
 cost field of a watermark record is ignored.
@@ -82,8 +90,10 @@ malformed record, which is rejected. TLAST is ignored, because every record is
 complete in itself. A beat with both halves absent is accepted and ignored.
 
 A present record is rejected, and counted under the first reason that
-applies, when its TKEEP half is malformed, its version is not 1, its type is
-not 1, 2 or 3, or a reserved byte is not zero. A watermark whose source ID is
+applies, when its TKEEP half is malformed, its version is not 1 or 2, its
+type is not 1, 2 or 3, or a reserved byte of its version is not zero. The
+reserved bytes are 14, 15 and 20 to 31 in version 1, and 14, 15, 22 and 23
+in version 2. A watermark whose source ID is
 64 or above, or whose source is disabled in ``SOURCE_ENABLE``, is ignored and
 counted in ``WM_IGNORED``.
 
@@ -92,7 +102,8 @@ Ingest flow control
 
 An ingest port accepts a beat when TVALID and TREADY are both high. TREADY is
 low during reset, until the table clear after reset has finished, and while
-the block is disabled. When software disables the block, TREADY falls within
+the block is disabled. It also stays low in the cycle in which an enable is
+accepted, whether the enable starts a new run or resumes. When software disables the block, TREADY falls within
 two cycles and every beat already accepted is processed. Both records of a
 beat are taken together.
 
@@ -402,7 +413,7 @@ zero.
 Offset        Name                Access  Reset       Description
 ============  ==================  ======  ==========  ================================================
 0x000         ID                  RO      0x47545741  block identifier
-0x004         VERSION             RO      0x00010000  major (31:16), minor (15:0)
+0x004         VERSION             RO      0x00010001  major (31:16), minor (15:0)
 0x008         PARAMS              RO      see below   built sizes
 0x010         CTRL                RW      0           control bits
 0x014         STATUS              RO      0x000000F0  state (tables clearing)

@@ -29,11 +29,6 @@ Missed targets and weaknesses
   of 0.60, the hold buffers on the input ports asked for up to 150% of the
   routing capacity near the middle of a pin edge, and global routing
   stopped. At a density of 0.50 it routes with no violation.
-- In the cycle of an enable from idle, window control still shows the old
-  boundaries as valid, so TREADY of Gigha-TWA rises for one cycle before the
-  boundary reload lowers it again. No test accepts a beat in that cycle, so
-  what such a beat meets on its way out of its lane during the reload is not
-  checked. The engine's top keeps its ports closed in that cycle.
 - An earlier direct equivalence proof of the RTL against a routed netlist of
   an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
   258 frames. It was not reproduced: the direct proof passes at the old and

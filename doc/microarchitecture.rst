@@ -48,16 +48,43 @@ Lane classifier (``gtw_lane_classifier``)
 The classifier is a three-stage pipeline with a stall that runs back from the
 last stage. Stage 1 decodes and checks the record and starts the hash. A
 rejected record is dropped there with one counter pulse, reasons checked in
-the order TKEEP, version, type, reserved bytes. A watermark whose source is
-not below ``NUM_SOURCES`` or is disabled in ``i_source_enable`` is dropped
-there too (``o_cnt_wm_ignored``). Stage 2 continues the hash, and stage 3 is
-the last stage, the enqueue point.
+the order TKEEP, version, type, reserved bytes. The version and reserved-byte
+checks are ``gtw_pkg::record_version_ok`` and ``gtw_pkg::record_reserved_ok``,
+which accept versions 1 and 2, each with its own reserved bytes. A watermark
+whose source is not below ``NUM_SOURCES`` or is disabled in
+``i_source_enable`` is dropped there too (``o_cnt_wm_ignored``). Stage 2
+continues the hash, and stage 3 is the last stage, the enqueue point.
+
+The exclusion input ``i_rec_exclude`` is sampled with ``i_rec_push`` and has
+at most one bit set (``EXCLUDE_NO_USER``, ``EXCLUDE_CAMPAIGN`` or
+``EXCLUDE_FILTERED``). It lets a stage in front of the classifier keep a
+valid event out of the count. An impression or click that passes every check
+and has an exclusion bit set is dropped at stage 1 like a reject, and
+``o_cnt_excluded`` pulses with the same bit. The record causes no
+force-close, enqueue or ``o_cnt_events_in`` pulse. A rejected record counts
+only under its reject reason, and a watermark ignores the input. Gigha-TWA
+and the heavy-hitter engine tie the input to zero and leave
+``o_cnt_excluded`` open.
 
 The hash is ``gtw_pkg::key_hash`` in three steps (``hash_step0`` to
 ``hash_step2``), one per stage. The bank is ``hash[BANK_BITS-1:0]``, bucket 0
 is ``hash[HASH_BUCKET0_LSB +: 8]`` and bucket 1 is
 ``hash[HASH_BUCKET1_LSB +: 8]``. A bank with fewer than 256 buckets uses the
 low bits of each bucket field.
+
+============================  =======  =============================================
+Parameter                     Default  Use
+============================  =======  =============================================
+``NUM_BANKS``                 4        banks, a power of two
+``NUM_SOURCES``               64       watermark sources
+``WM_FIFO_DEPTH``             12       entries of the watermark FIFO
+``BANK_FROM_KEY``             0        take the bank from the key instead of the hash
+``BANK_KEY_LSB``              0        lowest key bit of the bank when ``BANK_FROM_KEY`` is set
+============================  =======  =============================================
+
+With ``BANK_FROM_KEY`` set, ``o_enq_bank`` is ``key[BANK_KEY_LSB +:
+BANK_BITS]``. The bucket fields of the queue entry still come from the hash
+and carry no meaning for a block that uses this mode.
 
 In the last stage, in every cycle in which it holds a record, the class is
 taken against the live ``i_bounds``:
@@ -228,7 +255,9 @@ Window control holds the current window index, the four boundaries, the close
 threshold ``next_start + lateness`` and the state of each parity table
 (``table_state_e``). After reset both tables are clearing until
 ``i_init_done``. ``o_ingest_open`` is high while the block is enabled, the
-clear has finished and no boundary load is in progress.
+clear has finished and no boundary load is in progress. It is low in every
+cycle with ``i_enable_set``, because the boundaries still read as valid in
+that cycle and an enable from idle starts to reload them only in the next.
 
 A close of the current window needs the other table to be open, and is
 otherwise pending. Its causes are the watermark rule (``i_eff_wm`` at least

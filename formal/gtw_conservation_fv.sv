@@ -95,9 +95,8 @@ module gtw_conservation_fv
   function automatic logic is_event(input logic [RECORD_W-1:0] data);
     in_record_t record;
     record = in_record_t'(data);
-    return (record.version == RECORD_VERSION) &&
-        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK)) &&
-        (record.reserved0 == '0) && (record.reserved1 == '0);
+    return record_version_ok(record) && record_reserved_ok(record) &&
+        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK));
   endfunction
 
   function automatic logic [BALANCE_W-1:0] records(input logic [1:0] impressions,
@@ -258,11 +257,12 @@ module gtw_conservation_fv
       end
     end
 
-    // Classifier stages hold known record kinds
+    // Classifier stages hold known record kinds, and the tied exclusion input leaves stage 1 clear
     always_comb begin
       if (checking) begin
         if (u_formal.u_top.g_lane[l].u_classifier.s1_valid_r) begin
           `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_record_r.kind <= KIND_WATERMARK)
+          `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_exclude_r == '0)
         end
         if (u_formal.u_top.g_lane[l].u_classifier.s2_valid_r) begin
           `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s2_record_r.kind <= KIND_WATERMARK)

@@ -129,9 +129,8 @@ module gtw_hh_conservation_fv
   function automatic logic is_event(input logic [RECORD_W-1:0] data);
     in_record_t record;
     record = in_record_t'(data);
-    return (record.version == RECORD_VERSION) &&
-        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK)) &&
-        (record.reserved0 == '0) && (record.reserved1 == '0);
+    return record_version_ok(record) && record_reserved_ok(record) &&
+        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK));
   endfunction
 
   function automatic logic [BALANCE_W-1:0] records(input logic [1:0] impressions,
@@ -366,12 +365,14 @@ module gtw_hh_conservation_fv
       end
     end
 
-    // Stages hold known record kinds, and the FIFO holds what entered it less what left
+    // Stages hold known record kinds, stage 1 no exclusion from the tied input, and the FIFO holds
+    // what entered it less what left
     always_comb begin
       if (checking) begin
         if (u_formal.u_top.g_lane[l].u_classifier.s1_valid_r) begin
           `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_record_r.kind <= KIND_WATERMARK)
           `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_reject_r <= REJECT_LAST)
+          `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s1_exclude_r == '0)
         end
         if (u_formal.u_top.g_lane[l].u_classifier.s2_valid_r) begin
           `GTW_LEMMA(u_formal.u_top.g_lane[l].u_classifier.s2_record_r.kind <= KIND_WATERMARK)

@@ -88,9 +88,8 @@ module gtw_hh_conservation_props
   function automatic logic is_event(input logic [RECORD_W-1:0] data);
     in_record_t record;
     record = in_record_t'(data);
-    return (record.version == RECORD_VERSION) &&
-        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK)) &&
-        (record.reserved0 == '0) && (record.reserved1 == '0);
+    return record_version_ok(record) && record_reserved_ok(record) &&
+        ((record.rec_type == REC_TYPE_IMPRESSION) || (record.rec_type == REC_TYPE_CLICK));
   endfunction
 
   // Events and records in each port's skid buffer

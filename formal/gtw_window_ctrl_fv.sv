@@ -35,6 +35,7 @@ module gtw_window_ctrl_fv
   logic                       first_r = 1'b1;
   bounds_t                    bounds;
   logic       [1:0][1:0]      table_state;
+  logic                       ingest_open;
   logic                       tracker_restart;
   logic                       drain_done;
   logic                       cnt_closed;
@@ -93,7 +94,7 @@ module gtw_window_ctrl_fv
     .o_release              (),
     .o_parity_window        (),
     .o_freeze               (),
-    .o_ingest_open          (),
+    .o_ingest_open          (ingest_open),
     .o_tracker_restart      (tracker_restart),
     .o_idle                 (),
     .o_drain_done           (drain_done),
@@ -206,6 +207,13 @@ module gtw_window_ctrl_fv
       assert (bounds.cur_start == bounds_r.next_start);
       assert (bounds.next_start == bounds_r.next_end);
       assert (bounds.next_end == bounds_r.far_end);
+    end
+  end
+
+  // Check that ingest is closed in the cycle of an enable
+  always_comb begin
+    if (i_rst_n && i_enable_set) begin
+      assert (!ingest_open);
     end
   end
 

@@ -17,6 +17,7 @@ module gtw_window_ctrl_props
   input logic [1:0]                         i_parity_busy,
   input bounds_t                            o_bounds,
   input logic [1:0][1:0]                    o_table_state,
+  input logic                               o_ingest_open,
   input logic                               o_tracker_restart,
   input logic                               o_drain_done,
   input logic                               o_cnt_closed,
@@ -100,6 +101,9 @@ module gtw_window_ctrl_props
       && (o_bounds.next_start == $past(o_bounds.next_end))
       && (o_bounds.next_end == $past(o_bounds.far_end)));
 
+  a_ingest_closed_at_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable_set |-> !o_ingest_open);
+
   for (genvar p = 0; p < 2; p++) begin : g_parity
     a_flush_after_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -125,6 +129,7 @@ bind gtw_window_ctrl gtw_window_ctrl_props #(
   .i_parity_busy    (i_parity_busy),
   .o_bounds         (o_bounds),
   .o_table_state    (o_table_state),
+  .o_ingest_open    (o_ingest_open),
   .o_tracker_restart(o_tracker_restart),
   .o_drain_done     (o_drain_done),
   .o_cnt_closed     (o_cnt_closed),

@@ -39,8 +39,9 @@
 #define GTW_HH_COUNTER_LO_OFFSET(i)   (0x100u + 8u * (unsigned)(i))
 #define GTW_HH_COUNTER_HI_OFFSET(i)   (0x104u + 8u * (unsigned)(i))
 
-/* Engine identifier */
+/* Engine identifier and version */
 #define GTW_HH_ID_VALUE               0x47544848u
+#define GTW_HH_VERSION_VALUE          0x00010001u
 
 /* CTRL fields */
 #define GTW_HH_CTRL_ENABLE_SHIFT      0u

@@ -34,8 +34,9 @@
 #define GTW_COUNTER_LO_OFFSET(i)   (0x100u + 8u * (unsigned)(i))
 #define GTW_COUNTER_HI_OFFSET(i)   (0x104u + 8u * (unsigned)(i))
 
-/* Block identifier */
+/* Block identifier and version */
 #define GTW_ID_VALUE               0x47545741u
+#define GTW_VERSION_VALUE          0x00010001u
 
 /* CTRL fields */
 #define GTW_CTRL_ENABLE_SHIFT      0u

@@ -77,7 +77,6 @@ module gtw_hh_top
   logic [1:0][WINDOW_W-1:0]                   parity_window;
   logic                                       freeze;
   logic                                       ingest_open;
-  logic                                       port_accept;
   logic                                       tracker_restart;
   logic                                       ctrl_idle;
   logic                                       drain_done;
@@ -183,17 +182,12 @@ module gtw_hh_top
   logic                                       ingest_stall;
   logic [CNT_NUM_W-1:0][CNT_INCR_W-1:0]       cnt_incr;
 
-  // Keep the ports closed in the cycle of an enable. Window control still shows the old boundaries
-  // as valid then, and an enable from idle reloads them in the next cycles, so TREADY would rise for
-  // one cycle and fall again.
-  assign port_accept = ingest_open && !enable_set;
-
   // Port ingest
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     gtw_port_rx u_port_rx (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_accept       (port_accept),
+      .i_accept       (ingest_open),
       .i_tdata        (i_s_axis_tdata[p]),
       .i_tkeep        (i_s_axis_tkeep[p]),
       .i_tlast        (i_s_axis_tlast[p]),
@@ -222,6 +216,7 @@ module gtw_hh_top
       .i_rec_push         (rec_push[l/2][l%2]),
       .i_rec_data         (rec_data[l/2][l%2]),
       .i_rec_keep_err     (rec_keep_err[l/2][l%2]),
+      .i_rec_exclude      ('0),
       .o_rec_ready        (rec_ready[l/2][l%2]),
       .i_bounds           (bounds),
       .i_table_open       (table_open),
@@ -247,7 +242,8 @@ module gtw_hh_top
       .o_cnt_rej_type     (lane_cnt_rej_type[l]),
       .o_cnt_rej_reserved (lane_cnt_rej_reserved[l]),
       .o_cnt_rej_keep     (lane_cnt_rej_keep[l]),
-      .o_cnt_wm_ignored   (lane_cnt_wm_ignored[l])
+      .o_cnt_wm_ignored   (lane_cnt_wm_ignored[l]),
+      .o_cnt_excluded     ()
     );
 
     gtw_lane_queues #(

@@ -6,6 +6,8 @@ module gtw_lane_classifier
   parameter int unsigned NUM_BANKS = NUM_BANKS_DEF,
   parameter int unsigned NUM_SOURCES = NUM_SOURCES_DEF,
   parameter int unsigned WM_FIFO_DEPTH = WM_FIFO_DEPTH_DEF,
+  parameter bit BANK_FROM_KEY = 1'b0,
+  parameter int unsigned BANK_KEY_LSB = 0,
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1
 ) (
   input  logic                   i_clk,
@@ -13,6 +15,7 @@ module gtw_lane_classifier
   input  logic                   i_rec_push,
   input  logic [RECORD_W-1:0]    i_rec_data,
   input  logic                   i_rec_keep_err,
+  input  logic [EXCLUDE_W-1:0]   i_rec_exclude,
   output logic                   o_rec_ready,
   input  bounds_t                i_bounds,
   input  logic [1:0]             i_table_open,
@@ -38,7 +41,8 @@ module gtw_lane_classifier
   output logic                   o_cnt_rej_type,
   output logic                   o_cnt_rej_reserved,
   output logic                   o_cnt_rej_keep,
-  output logic                   o_cnt_wm_ignored
+  output logic                   o_cnt_wm_ignored,
+  output logic [EXCLUDE_W-1:0]   o_cnt_excluded
 );
 
   localparam int unsigned SOURCE_IDX_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
@@ -71,9 +75,11 @@ module gtw_lane_classifier
   in_record_t          in_record;
   lane_kind_e          in_kind;
   reject_e             in_reject;
+  logic [EXCLUDE_W-1:0] in_exclude;
 
   logic                s1_valid_r;
   reject_e             s1_reject_r;
+  logic [EXCLUDE_W-1:0] s1_exclude_r;
   lane_record_t        s1_record_r;
   logic                s2_valid_r;
   lane_record_t        s2_record_r;
@@ -125,20 +131,23 @@ module gtw_lane_classifier
 
     if (i_rec_keep_err) begin
       in_reject = REJECT_KEEP;
-    end else if (in_record.version != RECORD_VERSION) begin
+    end else if (!record_version_ok(in_record)) begin
       in_reject = REJECT_VERSION;
     end else if ((in_record.rec_type != REC_TYPE_IMPRESSION) &&
                  (in_record.rec_type != REC_TYPE_CLICK) &&
                  (in_record.rec_type != REC_TYPE_WATERMARK)) begin
       in_reject = REJECT_TYPE;
-    end else if ((in_record.reserved0 != '0) || (in_record.reserved1 != '0)) begin
+    end else if (!record_reserved_ok(in_record)) begin
       in_reject = REJECT_RESERVED;
     end else begin
       in_reject = REJECT_NONE;
     end
+
+    // Exclude only valid events. A reject keeps its own reason and a watermark is never excluded.
+    in_exclude = ((in_reject == REJECT_NONE) && (in_kind != KIND_WATERMARK)) ? i_rec_exclude : '0;
   end
 
-  // Drop rejects and ignored watermarks at stage 1
+  // Drop rejects, exclusions and ignored watermarks at stage 1
   always_comb begin
     source_enable_wide = '0;
     source_enable_wide[NUM_SOURCES-1:0] = i_source_enable;
@@ -146,13 +155,19 @@ module gtw_lane_classifier
                    source_enable_wide[s1_record_r.source[SOURCE_IDX_W-1:0]];
     s1_wm_ignored = (s1_reject_r == REJECT_NONE) && (s1_record_r.kind == KIND_WATERMARK) &&
                     !s1_source_ok;
-    s1_drop = (s1_reject_r != REJECT_NONE) || s1_wm_ignored;
+    s1_drop = (s1_reject_r != REJECT_NONE) || (s1_exclude_r != '0) || s1_wm_ignored;
   end
 
   // Classify against the live boundaries in the last stage
   always_comb begin
     s3_hash = hash_step2(s3_hash_r);
-    s3_bank = (NUM_BANKS > 1) ? s3_hash[BANK_BITS-1:0] : '0;
+    if (NUM_BANKS == 1) begin
+      s3_bank = '0;
+    end else if (BANK_FROM_KEY) begin
+      s3_bank = s3_record_r.key[BANK_KEY_LSB+:BANK_BITS];
+    end else begin
+      s3_bank = s3_hash[BANK_BITS-1:0];
+    end
 
     if (s3_record_r.time_ms < i_bounds.cur_start) begin
       s3_class = CLASS_LATE;
@@ -213,6 +228,7 @@ module gtw_lane_classifier
   always_ff @(posedge i_clk) begin
     if (s1_free && i_rec_push) begin
       s1_reject_r <= in_reject;
+      s1_exclude_r <= in_exclude;
       s1_record_r.kind <= in_kind;
       s1_record_r.source <= in_record.source;
       s1_record_r.key <= in_record.ad_id;
@@ -286,12 +302,16 @@ module gtw_lane_classifier
   assign o_cnt_rej_type = s1_valid_r && (s1_reject_r == REJECT_TYPE);
   assign o_cnt_rej_reserved = s1_valid_r && (s1_reject_r == REJECT_RESERVED);
   assign o_cnt_wm_ignored = s1_valid_r && s1_wm_ignored;
+  assign o_cnt_excluded = s1_valid_r ? s1_exclude_r : '0;
 
 `ifndef SYNTHESIS
   initial begin
     a_banks_pow2 :
     assert ((NUM_BANKS & (NUM_BANKS - 1)) == 0)
     else $error("NUM_BANKS must be a power of two");
+    a_bank_key_range :
+    assert (!BANK_FROM_KEY || (BANK_KEY_LSB + BANK_BITS <= KEY_W))
+    else $error("BANK_KEY_LSB leaves the bank field outside the key");
   end
 
   a_push_when_ready :
@@ -309,9 +329,18 @@ module gtw_lane_classifier
   a_freeze_holds_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_freeze |-> !o_enq_valid && !o_side_valid && !o_cnt_events_in);
+
+  localparam logic [EXCLUDE_W-1:0] EXCLUDE_KNOWN = (EXCLUDE_W'(1) << EXCLUDE_NO_USER) |
+      (EXCLUDE_W'(1) << EXCLUDE_CAMPAIGN) | (EXCLUDE_W'(1) << EXCLUDE_FILTERED);
+
+  a_exclude_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rec_push |-> $onehot0(i_rec_exclude) && ((i_rec_exclude & ~EXCLUDE_KNOWN) == '0));
+
   a_one_reject :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_cnt_rej_keep, o_cnt_rej_version, o_cnt_rej_type, o_cnt_rej_reserved, o_cnt_wm_ignored}
+      {o_cnt_rej_keep, o_cnt_rej_version, o_cnt_rej_type, o_cnt_rej_reserved, o_cnt_wm_ignored,
+       |o_cnt_excluded}
   ));
   a_reject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -40,6 +40,23 @@ package gtw_pkg;
   localparam int unsigned REC_RSVD1_W = 96;
 
   localparam logic [7:0] RECORD_VERSION = 8'h01;
+  localparam logic [7:0] RECORD_VERSION_2 = 8'h02;
+
+  // Version 2 fields over the reserved bytes 20 to 31 of version 1
+  localparam int unsigned CAMPAIGN_FIELD_W = 16;
+  localparam int unsigned USER_W = 64;
+
+  typedef struct packed {
+    logic [USER_W-1:0]           user;
+    logic [15:0]                 reserved2;
+    logic [CAMPAIGN_FIELD_W-1:0] campaign;
+  } v2_fields_t;
+
+  // Reasons for which a companion block leaves a valid event uncounted, one bit each
+  localparam int unsigned EXCLUDE_W = 3;
+  localparam int unsigned EXCLUDE_NO_USER = 0;
+  localparam int unsigned EXCLUDE_CAMPAIGN = 1;
+  localparam int unsigned EXCLUDE_FILTERED = 2;
 
   typedef enum logic [7:0] {
     REC_TYPE_IMPRESSION = 8'd1,
@@ -57,6 +74,26 @@ package gtw_pkg;
     logic [7:0]             rec_type;
     logic [7:0]             version;
   } in_record_t;
+
+  // Version and reserved bytes of a record, as the shared checks judge them. Each check reads only
+  // its own fields of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic record_version_ok(input in_record_t record);
+    return (record.version == RECORD_VERSION) || (record.version == RECORD_VERSION_2);
+  endfunction
+
+  function automatic logic record_reserved_ok(input in_record_t record);
+    v2_fields_t fields;
+    fields = v2_fields_t'(record.reserved1);
+    if (record.reserved0 != '0) begin
+      return 1'b0;
+    end
+    if (record.version == RECORD_VERSION_2) begin
+      return fields.reserved2 == '0;
+    end
+    return record.reserved1 == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output record kinds and flags
   typedef enum logic [7:0] {

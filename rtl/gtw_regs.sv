@@ -104,7 +104,7 @@ module gtw_regs
 
   // Fixed values
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4754_5741;
-  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [DATA_W-1:0] PARAMS_VALUE = {
     8'(WAYS), 8'(QUEUE_DEPTH), 8'(NUM_SOURCES), 4'(NUM_BANKS), 4'(NUM_PORTS)
   };

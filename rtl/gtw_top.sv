@@ -216,6 +216,7 @@ module gtw_top
       .i_rec_push         (rec_push[l/2][l%2]),
       .i_rec_data         (rec_data[l/2][l%2]),
       .i_rec_keep_err     (rec_keep_err[l/2][l%2]),
+      .i_rec_exclude      ('0),
       .o_rec_ready        (rec_ready[l/2][l%2]),
       .i_bounds           (bounds),
       .i_table_open       (table_open),
@@ -241,7 +242,12 @@ module gtw_top
       .o_cnt_rej_type     (lane_cnt_rej_type[l]),
       .o_cnt_rej_reserved (lane_cnt_rej_reserved[l]),
       .o_cnt_rej_keep     (lane_cnt_rej_keep[l]),
-      .o_cnt_wm_ignored   (lane_cnt_wm_ignored[l])
+      .o_cnt_wm_ignored   (lane_cnt_wm_ignored[l]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // slang lint_off empty-output-connection
+      .o_cnt_excluded     ()
+      // slang lint_on empty-output-connection
+      /* verilator lint_on PINCONNECTEMPTY */
     );
 
     gtw_lane_queues #(

@@ -648,7 +648,9 @@ module gtw_window_ctrl
 
   assign o_release = release_r;
   assign o_freeze = freeze_r;
-  assign o_ingest_open = i_enable && !clearing && bounds_valid_r && (load_state_r == LOAD_IDLE);
+  // Close ingest in the cycle of an enable too. The boundaries still read as valid then, and an
+  // enable from idle reloads them in the next cycle.
+  assign o_ingest_open = i_enable && !i_enable_set && !clearing && bounds_valid_r && (load_state_r == LOAD_IDLE);
   assign o_tracker_restart = tracker_restart_r;
   assign o_idle = idle_r;
   assign o_drain_done = drain_done_r;

@@ -59,7 +59,7 @@ module tb_hh_regs_bench
   localparam logic [11:0] REG_QUEUE_PEAK = 12'h080;
   localparam logic [11:0] REG_COUNTER = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h4754_4848;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_DRAIN = 32'h2;

@@ -8,6 +8,8 @@ module tb_lane_classifier_env
   parameter int unsigned NUM_BANKS = 4,
   parameter int unsigned NUM_SOURCES = 64,
   parameter int unsigned WM_FIFO_DEPTH = 12,
+  parameter bit BANK_FROM_KEY = 1'b0,
+  parameter int unsigned BANK_KEY_LSB = 0,
   localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1
 ) (
   input  logic        clk,
@@ -26,6 +28,7 @@ module tb_lane_classifier_env
     OUT_REJ_TYPE,
     OUT_REJ_RESERVED,
     OUT_WM_IGNORED,
+    OUT_EXCLUDED,
     OUT_WM_PUSH,
     OUT_ENQ,
     OUT_SIDE,
@@ -44,6 +47,7 @@ module tb_lane_classifier_env
     logic [15:0]         reserved0;
     logic [COST_IN_W-1:0] cost;
     logic [95:0]         reserved1;
+    logic [EXCLUDE_W-1:0] exclude;
     bounds_t             bounds_seen;
     bit                  waited_closed;
     bit                  was_future;
@@ -58,6 +62,7 @@ module tb_lane_classifier_env
   logic                   rec_push;
   logic [RECORD_W-1:0]    rec_data;
   logic                   rec_keep_err;
+  logic [EXCLUDE_W-1:0]   rec_exclude;
   logic                   rec_ready;
   bounds_t                bounds;
   logic [1:0]             table_open;
@@ -84,17 +89,21 @@ module tb_lane_classifier_env
   logic                   cnt_rej_reserved;
   logic                   cnt_rej_keep;
   logic                   cnt_wm_ignored;
+  logic [EXCLUDE_W-1:0]   cnt_excluded;
 
   gtw_lane_classifier #(
     .NUM_BANKS    (NUM_BANKS),
     .NUM_SOURCES  (NUM_SOURCES),
-    .WM_FIFO_DEPTH(WM_FIFO_DEPTH)
+    .WM_FIFO_DEPTH(WM_FIFO_DEPTH),
+    .BANK_FROM_KEY(BANK_FROM_KEY),
+    .BANK_KEY_LSB (BANK_KEY_LSB)
   ) u_dut (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_rec_push        (rec_push),
     .i_rec_data        (rec_data),
     .i_rec_keep_err    (rec_keep_err),
+    .i_rec_exclude     (rec_exclude),
     .o_rec_ready       (rec_ready),
     .i_bounds          (bounds),
     .i_table_open      (table_open),
@@ -120,7 +129,8 @@ module tb_lane_classifier_env
     .o_cnt_rej_type    (cnt_rej_type),
     .o_cnt_rej_reserved(cnt_rej_reserved),
     .o_cnt_rej_keep    (cnt_rej_keep),
-    .o_cnt_wm_ignored  (cnt_wm_ignored)
+    .o_cnt_wm_ignored  (cnt_wm_ignored),
+    .o_cnt_excluded    (cnt_excluded)
   );
 
   // Stimulus knobs, in percent per cycle unless named otherwise
@@ -134,6 +144,8 @@ module tb_lane_classifier_env
   int unsigned  watermark_pct;
   int unsigned  fault_pct;
   int unsigned  boundary_pct;
+  int unsigned  version2_pct;
+  int unsigned  exclude_pct;
   int unsigned  freeze_left;
   logic [TIME_W-1:0] window_len;
 
@@ -157,7 +169,16 @@ module tb_lane_classifier_env
   int unsigned  ready_checks;
   int unsigned  first_cycle_pushes;
   int unsigned  resets_under_traffic;
+  int unsigned  version2_queued;
+  int unsigned  version2_reserved_rejects;
+  int unsigned  version1_high_reserved_rejects;
+  int unsigned  excluded_seen[EXCLUDE_W][2];
+  int unsigned  reject_over_exclusion;
+  int unsigned  watermark_with_exclusion;
+  int unsigned  key_bank_differs;
+  bit           bad_version_seen[256];
   bit           prev_rst_n;
+  model_rec_t   directed[$];
 
   task automatic fail(input string message);
     errors++;
@@ -188,12 +209,21 @@ module tb_lane_classifier_env
     return CLASS_EARLY;
   endfunction
 
+  // Reserved bytes of each version. Version 2 uses bytes 20-21 and 24-31 of the block, so only
+  // bytes 22 and 23 (bits 31:16 of the block) must be zero.
+  function automatic bit reserved_clear(input model_rec_t r);
+    if (r.reserved0 != 0) return 1'b0;
+    if (r.version == 8'h02) return r.reserved1[31:16] == 0;
+    return r.reserved1 == 0;
+  endfunction
+
   // Stage 1 verdict in the contract's order
   function automatic outcome_e first_stage_verdict(input model_rec_t r);
     if (r.keep_err) return OUT_REJ_KEEP;
-    if (r.version != 8'h01) return OUT_REJ_VERSION;
+    if (r.version != 8'h01 && r.version != 8'h02) return OUT_REJ_VERSION;
     if (r.rec_type == 0 || r.rec_type > 3) return OUT_REJ_TYPE;
-    if (r.reserved0 != 0 || r.reserved1 != 0) return OUT_REJ_RESERVED;
+    if (!reserved_clear(r)) return OUT_REJ_RESERVED;
+    if (r.rec_type != 3 && r.exclude != 0) return OUT_EXCLUDED;
     if (r.rec_type == 3) begin
       bit enabled;
       enabled = 1'b0;
@@ -261,7 +291,7 @@ module tb_lane_classifier_env
     int unsigned roll;
     r.valid = 1'b1;
     r.keep_err = 1'b0;
-    r.version = 8'h01;
+    r.version = ($urandom_range(99) < version2_pct) ? 8'h02 : 8'h01;
     r.rec_type = ($urandom_range(99) < watermark_pct) ? 8'd3 : 8'($urandom_range(1, 2));
     case ($urandom_range(
         3
@@ -278,7 +308,11 @@ module tb_lane_classifier_env
     r.time_ms = pick_time();
     r.cost = ($urandom_range(3) == 0) ? '1 : $urandom();
     r.reserved0 = '0;
-    r.reserved1 = '0;
+    r.reserved1 = (r.version == 8'h02) ? version2_fields() : '0;
+    r.exclude = '0;
+    if ($urandom_range(99) < exclude_pct) begin
+      r.exclude[$urandom_range(EXCLUDE_W - 1)] = 1'b1;
+    end
     r.waited_closed = 1'b0;
     r.was_future = 1'b0;
     r.bounds_seen = bounds;
@@ -287,17 +321,49 @@ module tb_lane_classifier_env
       repeat ($urandom_range(
           1, 3
       )) begin
-        roll = $urandom_range(5);
+        roll = $urandom_range(7);
         case (roll)
           0: r.keep_err = 1'b1;
-          1: r.version = ($urandom_range(1) == 1) ? 8'h00 : 8'($urandom_range(2, 255));
+          1: r.version = ($urandom_range(1) == 1) ? 8'h00 : 8'($urandom_range(3, 255));
           2: r.rec_type = ($urandom_range(1) == 1) ? 8'h00 : 8'($urandom_range(4, 255));
           3: r.reserved0 = 16'h1 << $urandom_range(15);
           4: r.reserved1 = 96'h1 << $urandom_range(95);
+          5: r.reserved1[16+$urandom_range(15)] = 1'b1;
+          6: r.version = (r.reserved1 != 0) ? 8'h01 : 8'h02;
           default: r.reserved1 = {$urandom(), $urandom(), $urandom()};
         endcase
       end
     end
+    return r;
+  endfunction
+
+  // Campaign in bits 15:0, zero reserved bytes in 31:16 and the user ID in 95:32
+  function automatic logic [95:0] version2_fields();
+    logic [95:0] fields;
+    fields = '0;
+    fields[15:0] = 16'($urandom());
+    fields[95:32] = {$urandom(), $urandom()};
+    if (fields == 0) fields[32] = 1'b1;
+    return fields;
+  endfunction
+
+  // A valid event of the given type and version inside the current window
+  function automatic model_rec_t current_event(input logic [7:0] rec_type, input logic [7:0] version);
+    model_rec_t r;
+    r.valid = 1'b1;
+    r.keep_err = 1'b0;
+    r.version = version;
+    r.rec_type = rec_type;
+    r.source = 16'($urandom());
+    r.ad_id = $urandom();
+    r.time_ms = bounds.cur_start + TIME_W'($urandom_range(int'(window_len) - 1));
+    r.reserved0 = '0;
+    r.cost = $urandom();
+    r.reserved1 = (version == 8'h02) ? version2_fields() : '0;
+    r.exclude = '0;
+    r.bounds_seen = bounds;
+    r.waited_closed = 1'b0;
+    r.was_future = 1'b0;
     return r;
   endfunction
 
@@ -316,10 +382,26 @@ module tb_lane_classifier_env
     return e;
   endfunction
 
-  function automatic logic [BANK_BITS-1:0] expected_bank(input logic [KEY_W-1:0] key);
+  function automatic logic [BANK_BITS-1:0] hash_bank(input logic [KEY_W-1:0] key);
     logic [31:0] h;
     h = fmix32(key);
     return (NUM_BANKS > 1) ? BANK_BITS'(h % NUM_BANKS) : '0;
+  endfunction
+
+  function automatic logic [BANK_BITS-1:0] expected_bank(input logic [KEY_W-1:0] key);
+    if (BANK_FROM_KEY) return (NUM_BANKS > 1) ? BANK_BITS'((key >> BANK_KEY_LSB) % NUM_BANKS) : '0;
+    return hash_bank(key);
+  endfunction
+
+  // Bucket fields carry no meaning when the bank comes from the key
+  function automatic queue_entry_t comparable(input queue_entry_t e);
+    queue_entry_t masked;
+    masked = e;
+    if (BANK_FROM_KEY) begin
+      masked.bucket0 = '0;
+      masked.bucket1 = '0;
+    end
+    return masked;
   endfunction
 
   function automatic side_entry_t expected_side(input model_rec_t r, input window_class_e c);
@@ -404,7 +486,7 @@ module tb_lane_classifier_env
         fail($sformatf("enq_valid %b, expected %b (class %s)", enq_valid, exp_enq_valid, c.name()));
       end else if (exp_enq_valid) begin
         if (enq_bank !== bank) fail($sformatf("bank %0d, expected %0d", enq_bank, bank));
-        if (enq_entry !== expected_entry(r, parity)) begin
+        if (comparable(enq_entry) !== comparable(expected_entry(r, parity))) begin
           fail($sformatf("queue entry %h, expected %h", enq_entry, expected_entry(r, parity)));
         end
       end
@@ -422,7 +504,7 @@ module tb_lane_classifier_env
       if (wm_valid !== (wm_model.size() != 0)) begin
         fail($sformatf("wm_valid %b with %0d queued", wm_valid, wm_model.size()));
       end else if (wm_valid && {wm_source, wm_time} !== wm_model[0]) begin
-        fail("watermark FIFO head mismatch");
+        fail($sformatf("watermark FIFO head %h, expected %h", {wm_source, wm_time}, wm_model[0]));
       end
       if (cnt_events_in !== (exp_enq_fire || exp_side)) fail("events_in pulse wrong");
       if (cnt_late !== (exp_side && c == CLASS_LATE)) fail("late pulse wrong");
@@ -432,8 +514,11 @@ module tb_lane_classifier_env
       if (s3_go) begin
         if (exp_wm_push) begin
           outcomes[OUT_WM_PUSH]++;
+          if (r.exclude != 0) watermark_with_exclusion++;
         end else begin
           outcomes[exp_side?OUT_SIDE : OUT_ENQ]++;
+          if (exp_enq_fire && r.version == 8'h02) version2_queued++;
+          if (exp_enq_fire && BANK_FROM_KEY && bank != hash_bank(r.ad_id)) key_bank_differs++;
           class_seen[int'(c)]++;
           if (r.time_ms == bounds.cur_start || r.time_ms == bounds.next_start ||
               r.time_ms == bounds.next_end || r.time_ms == bounds.far_end) begin
@@ -461,8 +546,28 @@ module tb_lane_classifier_env
       if (cnt_rej_type !== (verdict == OUT_REJ_TYPE)) fail("type reject pulse wrong");
       if (cnt_rej_reserved !== (verdict == OUT_REJ_RESERVED)) fail("reserved reject pulse wrong");
       if (cnt_wm_ignored !== (verdict == OUT_WM_IGNORED)) fail("ignored watermark pulse wrong");
+      if (cnt_excluded !== ((verdict == OUT_EXCLUDED) ? stage[0].exclude : '0)) begin
+        fail($sformatf("excluded pulse %b, expected %b", cnt_excluded,
+                       (verdict == OUT_EXCLUDED) ? stage[0].exclude : '0));
+      end
       if (busy !== (stage[0].valid || stage[1].valid || stage[2].valid)) fail("busy wrong");
-      if (s1_drop) outcomes[verdict]++;
+      if (s1_drop) begin
+        outcomes[verdict]++;
+        if (verdict == OUT_REJ_VERSION) bad_version_seen[stage[0].version] = 1'b1;
+        if (verdict == OUT_REJ_RESERVED && stage[0].reserved0 == 0) begin
+          if (stage[0].version == 8'h02) version2_reserved_rejects++;
+          else version1_high_reserved_rejects++;
+        end
+        if (verdict == OUT_EXCLUDED) begin
+          for (int unsigned e = 0; e < EXCLUDE_W; e++) begin
+            if (stage[0].exclude[e]) excluded_seen[e][stage[0].rec_type-1]++;
+          end
+        end
+        if (verdict inside {OUT_REJ_KEEP, OUT_REJ_VERSION, OUT_REJ_TYPE, OUT_REJ_RESERVED} &&
+            stage[0].exclude != 0) begin
+          reject_over_exclusion++;
+        end
+      end
 
       // Advance the reference
       if (wm_pop) begin
@@ -496,6 +601,7 @@ module tb_lane_classifier_env
           pushed_rec.reserved0 = rec_data[127:112];
           pushed_rec.cost = rec_data[159:128];
           pushed_rec.reserved1 = rec_data[255:160];
+          pushed_rec.exclude = rec_exclude;
           pushed_rec.bounds_seen = bounds;
           pushed_rec.waited_closed = 1'b0;
           pushed_rec.was_future = 1'b0;
@@ -570,13 +676,19 @@ module tb_lane_classifier_env
     want_push = ($urandom_range(99) < push_pct);
     if (want_push && rec_ready) begin
       model_rec_t r;
-      r = random_record();
+      if (directed.size() != 0) begin
+        r = directed.pop_front();
+      end else begin
+        r = random_record();
+      end
       rec_data = pack_record(r);
       rec_keep_err = r.keep_err;
+      rec_exclude = r.exclude;
       rec_push = 1'b1;
     end else begin
       rec_data = {8{$urandom()}};
       rec_keep_err = 1'($urandom_range(1));
+      rec_exclude = EXCLUDE_W'($urandom());
     end
   endtask
 
@@ -617,6 +729,69 @@ module tb_lane_classifier_env
     end
   endtask
 
+  // Queue the version, reserved-byte and exclusion cases of the specification
+  task automatic queue_directed();
+    model_rec_t r;
+    logic [7:0] bad_versions[3];
+    bad_versions = '{8'h00, 8'h03, 8'hff};
+
+    // Versions other than 1 and 2
+    foreach (bad_versions[i]) begin
+      r = current_event(8'(1 + i % 2), 8'h01);
+      r.version = bad_versions[i];
+      directed.push_back(r);
+    end
+
+    // Version 2 events with their own fields
+    for (int unsigned i = 0; i < 16; i++) begin
+      directed.push_back(current_event(8'(1 + i % 2), 8'h02));
+    end
+
+    // Nonzero byte 22 or 23 of version 2
+    for (int unsigned b = 22; b <= 23; b++) begin
+      r = current_event(8'd1, 8'h02);
+      r.reserved1[8*(b-20)+:8] = 8'($urandom_range(255, 1));
+      directed.push_back(r);
+    end
+
+    // Nonzero byte 20 to 31 of version 1
+    for (int unsigned b = 20; b < 32; b++) begin
+      r = current_event(8'(1 + b % 2), 8'h01);
+      r.reserved1[8*(b-20)+:8] = 8'($urandom_range(255, 1));
+      directed.push_back(r);
+    end
+
+    // Each exclusion on an impression and a click of both versions
+    for (int unsigned e = 0; e < EXCLUDE_W; e++) begin
+      for (int unsigned t = 1; t <= 2; t++) begin
+        r = current_event(8'(t), 8'(1 + (e + t) % 2));
+        r.exclude[e] = 1'b1;
+        directed.push_back(r);
+      end
+    end
+
+    // Shared rejects that also carry an exclusion
+    for (int unsigned k = 0; k < 4; k++) begin
+      r = current_event(8'd2, 8'h02);
+      r.exclude[k%EXCLUDE_W] = 1'b1;
+      case (k)
+        0: r.keep_err = 1'b1;
+        1: r.version = 8'h07;
+        2: r.rec_type = 8'h09;
+        default: r.reserved1[16] = 1'b1;
+      endcase
+      directed.push_back(r);
+    end
+
+    // Watermarks that carry an exclusion, from an enabled and an unknown source
+    for (int unsigned k = 0; k < 2 * EXCLUDE_W; k++) begin
+      r = current_event(8'd3, 8'(1 + k % 2));
+      r.source = (k < EXCLUDE_W) ? '0 : 16'(NUM_SOURCES);
+      r.exclude[k%EXCLUDE_W] = 1'b1;
+      directed.push_back(r);
+    end
+  endtask
+
   task automatic apply_reset(input int unsigned length);
     rst_n = 1'b0;
     rec_push = 1'b0;
@@ -634,6 +809,8 @@ module tb_lane_classifier_env
   initial begin
     int unsigned accepted_before;
     real rate;
+    logic [7:0] bad_versions_checked[3];
+    bad_versions_checked = '{8'h00, 8'h03, 8'hff};
 
     void'($urandom(SEED));
     done = 1'b0;
@@ -649,6 +826,11 @@ module tb_lane_classifier_env
     rec_push = 1'b0;
     rec_data = '0;
     rec_keep_err = 1'b0;
+    rec_exclude = '0;
+    version2_pct = 50;
+    exclude_pct = 0;
+    foreach (excluded_seen[e, t]) excluded_seen[e][t] = 0;
+    foreach (bad_version_seen[v]) bad_version_seen[v] = 1'b0;
     freeze = 1'b0;
     table_open = 2'b11;
     enq_ready = '1;
@@ -664,6 +846,14 @@ module tb_lane_classifier_env
     $display("%s: directed boundary events", NAME);
     set_mix(0, 0, 100);
     run_cycles(400);
+    drain();
+
+    $display("%s: record versions, reserved bytes and exclusions", NAME);
+    load_bounds(48'd100_000, 48'd1000);
+    set_mix(0, 0, 0);
+    set_knobs(100, 100, 100, 0, 0, 0);
+    queue_directed();
+    while (directed.size() != 0) run_cycles(1);
     drain();
 
     $display("%s: full rate, current events only", NAME);
@@ -683,6 +873,7 @@ module tb_lane_classifier_env
           r.time_ms = bounds.cur_start + TIME_W'($urandom_range(999_999));
           rec_data = pack_record(r);
           rec_keep_err = 1'b0;
+          rec_exclude = r.exclude;
         end
         @(negedge clk);
       end
@@ -700,6 +891,7 @@ module tb_lane_classifier_env
     source_enable[0] = 1'b0;
     set_mix(30, 60, 20);
     set_knobs(90, 70, 60, 0, 0, 5);
+    exclude_pct = 20;
     run_cycles(5000);
     drain();
     source_enable = '1;
@@ -707,6 +899,7 @@ module tb_lane_classifier_env
     $display("%s: random traffic with moving boundaries", NAME);
     set_mix(15, 10, 30);
     set_knobs(80, 60, 70, 2, 2, 20);
+    exclude_pct = 5;
     run_cycles(15000);
     set_knobs(95, 20, 40, 3, 5, 50);
     run_cycles(10000);
@@ -762,16 +955,20 @@ module tb_lane_classifier_env
     $display("%s: %0d records pushed, %0d accounted, %0d dropped by reset", NAME, pushed,
              accounted(), dropped_by_reset);
     $display(
-        "MEASURED %s_outcomes enq %0d side %0d wm %0d rejected %0d ignored %0d", NAME,
+        "MEASURED %s_outcomes enq %0d side %0d wm %0d rejected %0d ignored %0d excluded %0d", NAME,
         outcomes[OUT_ENQ], outcomes[OUT_SIDE], outcomes[OUT_WM_PUSH],
         outcomes[OUT_REJ_KEEP] + outcomes[OUT_REJ_VERSION] + outcomes[OUT_REJ_TYPE] + outcomes[OUT_REJ_RESERVED],
-        outcomes[OUT_WM_IGNORED]);
+        outcomes[OUT_WM_IGNORED], outcomes[OUT_EXCLUDED]);
 
     $display("%s: scenarios at %0d below %0d moved %0d next %0d future %0d force %0d", NAME,
              at_boundary, below_boundary, bounds_moved_while_held, next_released, future_released,
              force_seen);
     $display("%s: scenarios freeze %0d fifo full %0d queue refused %0d first cycle %0d", NAME,
              freeze_held, wm_full_stalls, enq_blocked, first_cycle_pushes);
+    $display("%s: scenarios v2 queued %0d v2 reserved %0d v1 high reserved %0d", NAME,
+             version2_queued, version2_reserved_rejects, version1_high_reserved_rejects);
+    $display("%s: scenarios reject over exclusion %0d watermark with exclusion %0d key bank %0d", NAME,
+             reject_over_exclusion, watermark_with_exclusion, key_bank_differs);
 
     // Check that every scenario was reached
     for (int k = OUT_REJ_KEEP; k < OUT_KINDS; k++) begin
@@ -800,6 +997,22 @@ module tb_lane_classifier_env
     if (enq_blocked == 0) fail("queue never refused an event");
     if (first_cycle_pushes == 0) fail("no push in the first cycle after reset");
     if (resets_under_traffic == 0) fail("no reset under traffic");
+    if (version2_queued == 0) fail("no version 2 event was queued");
+    if (version2_reserved_rejects == 0) fail("no version 2 record rejected for bytes 22-23");
+    if (version1_high_reserved_rejects == 0) fail("no version 1 record rejected for bytes 20-31");
+    foreach (bad_versions_checked[i]) begin
+      if (!bad_version_seen[bad_versions_checked[i]]) begin
+        fail($sformatf("version %0d never rejected", bad_versions_checked[i]));
+      end
+    end
+    foreach (excluded_seen[e, t]) begin
+      if (excluded_seen[e][t] == 0) fail($sformatf("exclusion %0d never dropped type %0d", e, t + 1));
+    end
+    if (reject_over_exclusion == 0) fail("no shared reject with an exclusion");
+    if (watermark_with_exclusion == 0) fail("no queued watermark with an exclusion");
+    if (BANK_FROM_KEY && NUM_BANKS > 1 && key_bank_differs == 0) begin
+      fail("no event whose key bank differs from its hash bank");
+    end
     done = 1'b1;
   end
 
@@ -807,7 +1020,7 @@ endmodule
 
 module tb_lane_classifier;
 
-  localparam int unsigned NUM_ENVS = 3;
+  localparam int unsigned NUM_ENVS = 4;
 
   logic                     clk;
   bit          [NUM_ENVS-1:0] done;
@@ -818,7 +1031,7 @@ module tb_lane_classifier;
     forever #5 clk = ~clk;
   end
 
-  // Full size, formal size and a single bank
+  // Full size, formal size, a single bank and a bank from the key
   tb_lane_classifier_env #(
     .NAME         ("full"),
     .SEED         (1),
@@ -853,6 +1066,21 @@ module tb_lane_classifier;
     .clk   (clk),
     .done  (done[2]),
     .errors(errors[2])
+  );
+
+  // Bank taken from key bits 7:6
+  tb_lane_classifier_env #(
+    .NAME         ("key_bank"),
+    .SEED         (4),
+    .NUM_BANKS    (4),
+    .NUM_SOURCES  (64),
+    .WM_FIFO_DEPTH(12),
+    .BANK_FROM_KEY(1'b1),
+    .BANK_KEY_LSB (6)
+  ) u_key_bank (
+    .clk   (clk),
+    .done  (done[3]),
+    .errors(errors[3])
   );
 
   initial begin

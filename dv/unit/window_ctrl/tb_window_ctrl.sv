@@ -148,6 +148,9 @@ module tb_window_ctrl;
   int unsigned                                   closes_force;
   int unsigned                                   skips;
   int unsigned                                   restarts;
+  int unsigned                                   enables_from_idle;
+  int unsigned                                   enables_after_drain;
+  int unsigned                                   enables_with_data;
   int unsigned                                   dut_closed;
   int unsigned                                   dut_force;
   int unsigned                                   dut_skip;
@@ -363,6 +366,16 @@ module tb_window_ctrl;
     end
     if (ingest_open && (!enable || !loaded)) begin
       fail("ingest open while disabled or before a load");
+    end
+
+    // Ingest stays closed in the cycle of an enable
+    if (enable_set) begin
+      if (ingest_open) begin
+        fail($sformatf("ingest open in the cycle of an enable (idle %b, drain done %b)", idle, drain_done));
+      end
+      if (idle && drain_done) enables_after_drain++;
+      else if (idle) enables_from_idle++;
+      else if (loaded) enables_with_data++;
     end
 
     // Index movement
@@ -1047,6 +1060,20 @@ module tb_window_ctrl;
     $display("[%0d] enable from idle and resume", cycle);
     wait_tables_open();
 
+    // Disable with empty tables and enable again without a drain
+    enable = 1'b0;
+    step_cycles(5);
+    if (!idle) begin
+      fail("not idle while disabled with empty tables");
+    end
+    restarts_before = restarts;
+    pulse_enable();
+    wait_until_open();
+    if (restarts != restarts_before + 1) begin
+      fail("enable from idle without a drain did not restart the tracker");
+    end
+    expect_index(0, "enable from idle without a drain");
+
     // Resume while a table holds data
     set_eff(threshold_of(abs_index) - 10);
     enqueue(0, 2);
@@ -1055,6 +1082,10 @@ module tb_window_ctrl;
     step_cycles(5);
     restarts_before = restarts;
     pulse_enable();
+    #1;
+    if (!ingest_open) begin
+      fail("ingest not open in the cycle after a resume");
+    end
     step_cycles(10);
     if (restarts != restarts_before) begin
       fail("resume restarted the tracker");
@@ -1210,6 +1241,9 @@ module tb_window_ctrl;
     closes_force = 0;
     skips = 0;
     restarts = 0;
+    enables_from_idle = 0;
+    enables_after_drain = 0;
+    enables_with_data = 0;
     dut_closed = 0;
     dut_force = 0;
     dut_skip = 0;
@@ -1227,6 +1261,11 @@ module tb_window_ctrl;
     $display(
         "MEASURED window_closes %0d forced %0d skips %0d scan_flushes %0d end_only_flushes %0d",
         closes, closes_force, skips, flushes_scan, flushes_end);
+    $display("enables from idle %0d, after a drain %0d, with data %0d", enables_from_idle,
+             enables_after_drain, enables_with_data);
+    if (enables_from_idle == 0 || enables_after_drain == 0 || enables_with_data == 0) begin
+      fail("an enable case was never reached");
+    end
     if (dut_closed != closes || dut_force != closes_force || dut_skip != skips) begin
       fail($sformatf("counter pulses closed %0d force %0d skip %0d", dut_closed, dut_force, dut_skip
            ));

@@ -45,18 +45,22 @@ size and behaviour, apart from the corrections listed under
 
 ## Record format
 
-An input record is 32 bytes, little endian.
+An input record is 32 bytes, little endian. Versions 1 and 2 differ only in
+bytes 20 to 31. Gigha-TWA and the heavy-hitter engine ignore the campaign
+and user ID of version 2.
 
-| Bytes | Field | Values |
-|---|---|---|
-| 0 | version | 1 |
-| 1 | type | 1 impression, 2 click, 3 watermark |
-| 2-3 | source ID | watermark source, 0 to 63 |
-| 4-7 | ad ID | key |
-| 8-13 | event time | ms (the watermark for type 3) |
-| 14-15 | reserved | 0 |
-| 16-19 | cost | micro-units |
-| 20-31 | reserved | 0 |
+| Bytes | Version 1 | Version 2 | Values |
+|---|---|---|---|
+| 0 | version | version | 1 or 2 |
+| 1 | type | type | 1 impression, 2 click, 3 watermark |
+| 2-3 | source ID | source ID | watermark source, 0 to 63 |
+| 4-7 | ad ID | ad ID | key |
+| 8-13 | event time | event time | ms (the watermark for type 3) |
+| 14-15 | reserved | reserved | 0 |
+| 16-19 | cost | cost | micro-units |
+| 20-21 | reserved | campaign | 0 in version 1 |
+| 22-23 | reserved | reserved | 0 |
+| 24-31 | reserved | user ID | 0 in version 1 |
 
 Every output beat is one 32-byte record whose first byte gives its kind:
 result (1), window end (2), late correction (3), early correction (4) or spill
