@@ -246,9 +246,10 @@ its hand-over waits until the skip has finished.
 Drain
 ~~~~~
 
-Writing ``CTRL.DRAIN`` while the engine is disabled closes panes ``c``,
-``c+1``, ``c+2`` and so on, one at a time, each with its report, where ``c``
-is the current pane at the request. A pane is closed only while some slot
+Writing ``CTRL.DRAIN`` while the engine is disabled first waits until no
+record accepted before the disable is left inside the engine. It then closes
+panes ``c``, ``c+1``, ``c+2`` and so on, one at a time, each with its report,
+where ``c`` is the current pane at the request. A pane is closed only while some slot
 of some cell holds data, judged after the report before it has finished.
 Reports of empty panes are needed too, because each clears an old slot.
 A drain therefore writes at most ``P+1`` reports, and none when no slot

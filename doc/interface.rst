@@ -472,9 +472,11 @@ Writing ENABLE from 1 to 0 stops ingest at a beat boundary and keeps the open
 windows. A pending close and a running flush still complete.
 
 A write with DRAIN set is refused with SLVERR, and has no effect, when the
-block is enabled or the same write sets ENABLE. Otherwise the block closes
-the current window if it holds data, then the next window if it holds data,
-flushes both, and sets STATUS.DRAIN_DONE. The windows after a drain are empty,
+block is enabled or the same write sets ENABLE. Otherwise the block first
+waits until no record accepted before the disable is left in a port, lane,
+queue, the crossbar or a bank. It then closes the current window if the
+current or the next window holds data, then the next window if it holds
+data, flushes both, and sets STATUS.DRAIN_DONE. The windows after a drain are empty,
 so the block is idle once the flushes end.
 
 STATUS

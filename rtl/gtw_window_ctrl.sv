@@ -246,8 +246,10 @@ module gtw_window_ctrl
     wm_rule = compare_valid_r && wm_ge_cur_r;
     force_rule = compare_valid_r && force_hit_r;
 
+    // A drain waits for every record still inside the block, so that none lands in a window after the
+    // drain has judged it empty.
     drain_ready = both_open && !flush_busy_r && (load_state_r == LOAD_IDLE) && (skip_state_r == SKIP_IDLE)
-        && !i_enable_set;
+        && !i_enable_set && !i_pipeline_busy;
     drain_step = drain_active_r && drain_ready && (settle_r == DRAIN_SETTLE);
     drain_rule = drain_step && bounds_valid_r
         && (((cur_index_r == drain_first_r) && (holds_cur || holds_next))
