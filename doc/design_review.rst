@@ -415,3 +415,166 @@ Review of the detailed design
        after the last probe, and the next report and pane ``c+2`` wait for
        it.
      - ``unit:hh_sketch_bank`` (clear and probe ordering)
+
+Distinct-user counter
+---------------------
+
+The counter's plan was reviewed from the requirements and the plan alone.
+Its detailed design (the counter's interface specification and its package
+of record layouts) was reviewed again from the requirements, the plan,
+Gigha-TWA's interface specification and that text, before its RTL was
+merged. The second reviewer recomputed the constants, the field widths, the
+flush and window-length budgets and the SRAM bits, and found them sound.
+The heavy-hitter engine's specification and the derivation of Gigha-TWA's
+close latency were not part of that review. Test names with the ``du:``
+prefix are the counter's top-level tests.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DU1
+     - Windows 10 and 11 open and empty. A straggler of window 10 leaves
+       lane 0 for a queue of parity 0 in cycle t, and in cycle t+1 the
+       watermark passes both windows. The has-data flags are clear, the
+       skip opens windows 50 and 51, and the straggler is counted in
+       window 50.
+     - serious
+     - A skip needs no event of either parity in a lane queue, the crossbar
+       or a bank stage, as well as clear has-data flags, and an event that
+       reaches the end of its lane during the skip cancels it. The top
+       wires the user hash, classifier, queue, crossbar and bank busy
+       signals into window control.
+     - ``du:watermarks`` (stragglers swept over the cycles around a skip)
+   * - DU2
+     - V=20 and Z=74.13 give E=635, so the estimate is LC[20]=653. With one
+       event counted and one dropped as late near the close, V=19, E=639
+       and LC[19]=666, outside the range [643, 653] of the estimates
+       without and with both events, while a wrong 650 would pass.
+     - serious
+     - The model keeps a lower and an upper value per register. The
+       checker requires exported registers, V and Z within them, and the
+       estimate equal to the specified function of the record's own V and
+       Z.
+     - the model of every ``du:`` test and ``dv/scripts/du_groupby.py``,
+       ``du:linear_counting``
+   * - DU3
+     - A result record ahead of its export records: the estimate is ready
+       about 38 cycles after the campaign's last read, so about 8.8 Kbit of
+       registers must wait, or the walk stalls and a flush with export
+       takes about 47,000 cycles.
+     - minor
+     - Export records leave as read, and each result follows the export
+       records of the campaign eight campaigns later. The order is stated
+       exactly and a small result queue sits beside the export path.
+     - ``unit:du_estimator``, ``du:basic``, ``du:export_backpressure``,
+       ``du:flush_duration``
+   * - DU4
+     - At the formal size, 2 campaigns of 16 registers over 2 banks with 4
+       registers per word need 4 words per bank and parity, not 2. With 2
+       words the campaigns alias.
+     - minor
+     - 4 words per bank and parity at the formal size.
+     - ``gtw_du_formal_top`` in ``make lint`` and ``make elab``, formal-size
+       builds of ``unit:du_register_bank`` and ``unit:du_estimator``
+
+Review of the detailed design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DD1
+     - Window 10 with data closes and its flush walks parity 0. A watermark
+       then passes windows 11 and 12. Read as written, parity 0 counts as
+       without data because no event of window 12 has arrived, so a skip
+       could open window 20 on parity 0 while the walk still reads and
+       clears it.
+     - serious (text only)
+     - None in the design, because window control starts a skip only with
+       both parities open and no flush running, and a has-data flag stays
+       set until its parity's release. The specification now states both.
+     - ``du:review_skip_during_flush``
+   * - DD2
+     - Two events of the empty current window are accepted, ENABLE is
+       cleared and DRAIN written while they are still in the user hash.
+       The drain finds no data, sets DRAIN_DONE, and the events then reach a
+       bank, so the counter never becomes idle.
+     - moderate
+     - A drain first waits until no record is left inside the block. The
+       change is in the shared window control, so Gigha-TWA and the
+       heavy-hitter engine drain the same way.
+     - ``du:review_drain_in_flight``, ``unit:window_ctrl``
+   * - DD3
+     - Drain with an empty current window 7 and data in window 8: the rule
+       "close the current window if it holds data" closes nothing, while
+       window 8 cannot close before window 7.
+     - moderate
+     - The current window is closed when it or the next window holds data,
+       which is what window control does.
+     - ``du:review_drain_next_only``
+   * - DD4
+     - TREADY held low with the window-end record pending: one reader
+       releases the parity as the record is made, another when it leaves,
+       and STATUS and ingest differ.
+     - moderate
+     - The output has one register and no further stage. The parity is
+       released in the cycle after the window-end record leaves the port.
+     - ``du:review_release_stall``, ``unit:du_estimator``
+   * - DD5
+     - The record order named seven export records and campaigns 0 to 7,
+       which the formal size (one export record per campaign, two
+       campaigns) does not have.
+     - moderate
+     - The order is stated for any size: ``ceil(m/37)`` export records per
+       campaign and a result lag of 8 campaigns.
+     - formal-size build of ``unit:du_estimator``
+   * - DD6
+     - CLEAR_COUNT inside a window: the window-end events field could be
+       read as cleared or kept.
+     - moderate
+     - CLEAR_COUNT clears the counters only, not the banks' event counts
+       of the open windows.
+     - ``du:review_clear_count``
+   * - DD7
+     - The window-length condition of 8,600 cycles left 56 cycles from a
+       close to the hand-over, while eight queued entries may take 64
+       cycles to reach their bank.
+     - minor
+     - The condition is 8,700 cycles, with 100 cycles from the close to
+       the hand-over.
+     - ``du:line_rate_uniform``, ``du:line_rate_zipf``
+   * - DD8
+     - Watermarks pass the five user-hash stages, so Gigha-TWA's close
+       latency of 224 cycles does not carry over.
+     - minor
+     - The counter's close latency is stated as 232 cycles, and the model
+       treats events within it as uncertain.
+     - ``du:watermarks``
+   * - DD9
+     - The result and events fields of a skip record, when
+       STATUS.FLUSHING rises and falls, and ``flush_scan`` for a window
+       without data were not stated.
+     - minor
+     - Each is stated.
+     - ``du:watermarks``, ``du:flush_duration``
+   * - DD10
+     - The ports were given only by reference to the heavy-hitter
+       engine's specification.
+     - minor
+     - The counter's specification has its own port table.
+     - none needed (text)

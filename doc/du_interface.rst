@@ -40,10 +40,42 @@ size).
 Ports
 -----
 
-The ports have the names, widths and directions of the heavy-hitter
-engine's ports (Heavy-hitter engine interface specification, section
-Ports). The output stream carries result, export and window-end records.
-TKEEP is all ones and TLAST is high on every output beat.
+The output stream carries result, export and window-end records. TKEEP is
+all ones and TLAST is high on every output beat.
+
+=====================  =====  ======  ==============================================
+Port                   Dir    Width   Description
+=====================  =====  ======  ==============================================
+``i_clk``              in     1       clock
+``i_rst_n``            in     1       synchronous reset, active low
+``i_s_axis_tdata``     in     2x512   ingest TDATA, one 512-bit word per port
+``i_s_axis_tkeep``     in     2x64    ingest TKEEP
+``i_s_axis_tlast``     in     2       ingest TLAST (ignored)
+``i_s_axis_tvalid``    in     2       ingest TVALID
+``o_s_axis_tready``    out    2       ingest TREADY
+``o_m_axis_tdata``     out    256     output TDATA, one record per beat
+``o_m_axis_tkeep``     out    32      output TKEEP, always all ones
+``o_m_axis_tlast``     out    1       output TLAST, high on every beat
+``o_m_axis_tvalid``    out    1       output TVALID
+``i_m_axis_tready``    in     1       output TREADY
+``i_s_axil_awaddr``    in     12      AXI4-Lite write address
+``i_s_axil_awvalid``   in     1       write address valid
+``o_s_axil_awready``   out    1       write address ready
+``i_s_axil_wdata``     in     32      write data
+``i_s_axil_wstrb``     in     4       write byte strobes
+``i_s_axil_wvalid``    in     1       write data valid
+``o_s_axil_wready``    out    1       write data ready
+``o_s_axil_bresp``     out    2       write response (0 OKAY, 2 SLVERR)
+``o_s_axil_bvalid``    out    1       write response valid
+``i_s_axil_bready``    in     1       write response ready
+``i_s_axil_araddr``    in     12      read address
+``i_s_axil_arvalid``   in     1       read address valid
+``o_s_axil_arready``   out    1       read address ready
+``o_s_axil_rdata``     out    32      read data
+``o_s_axil_rresp``     out    2       read response (0 OKAY, 2 SLVERR)
+``o_s_axil_rvalid``    out    1       read data valid
+``i_s_axil_rready``    in     1       read data ready
+=====================  =====  ======  ==============================================
 
 Input records and checks
 ------------------------
@@ -91,7 +123,12 @@ Step  Condition                                                        Counter
 ====  ===============================================================  =================
 
 Rows 1 to 9 drop a record with no other effect: it neither force-closes a
-window nor changes a watermark. Rows 10 to 12 are the window classes of
+window nor changes a watermark. Every record, watermarks included, passes
+the five stages of the user hash before the classifier, so the close
+latency of Gigha-TWA (section Close latency) grows by those stages. A close
+caused by the watermark rule happens within 232 cycles of the port
+accepting the watermark record that completes it, and an event accepted
+within 232 cycles before a close may be counted or dropped as late. Rows 10 to 12 are the window classes of
 Gigha-TWA (section Windows). A future event (window ``w+2``) force-closes
 window ``w`` and waits in its lane, as in Gigha-TWA. Late and early events
 are dropped, and no correction record exists. ``EVENTS_COUNTED`` counts an
@@ -151,13 +188,19 @@ sections Windows, Close latency, Watermarks and CTRL, with "table" read as
 "the registers of one parity" and "flush" as the walk described below. These
 rules differ:
 
-* A parity holds data when an event of its window has reached a register
-  bank since its last flush. The skip-ahead needs both parities without
-  data and no event of either parity in a lane queue, the crossbar or a bank
-  pipeline. An event that reaches the end of its lane during the skip
-  cancels it.
-* A drain closes the current window if it holds data, then the next window
-  if it holds data, and flushes both.
+* A parity holds data from the first event of its window that reaches a
+  register bank until the release at the end of that window's flush.
+* The skip-ahead needs both parities open (no close pending and no flush
+  running), both without data, and no event of either parity in a lane
+  queue, the crossbar or a bank pipeline. An event that reaches the end of
+  its lane during the skip cancels it. A skip therefore never starts while
+  a flush owns a parity.
+* A drain first waits until no record is left inside the counter (ports,
+  user hash, lanes, queues, crossbar and banks), so that no event of a
+  drained window arrives after the drain has judged it. It then closes the
+  current window if the current or the next window holds data, then the next
+  window if it holds data, and flushes each. A drain of a counter without
+  data closes nothing and sets DRAIN_DONE.
 * A window without data is closed and flushed like any other, and its flush
   writes only the window-end record.
 
@@ -195,9 +238,12 @@ The estimate depends only on the record's own ``V`` and ``Z``. Because
 registers are maxima, their values at the hand-over do not depend on the
 order in which events were applied.
 
-When the walk has read and cleared every word and the window-end record has
-been written, the parity is released and opens for window ``w+2``. An event
-of ``w+2`` that arrives before the release waits in its lane.
+The output port is driven from one output register, with no further
+output stage. When the walk has read and cleared every word and the
+window-end record has left the port (TVALID and TREADY high), the parity is
+released in the next cycle and opens for window ``w+2``. STATUS then shows
+it open. An event of ``w+2`` that arrives before the release waits in its
+lane. While TREADY stays low, the flush does not end.
 
 Output records
 --------------
@@ -221,10 +267,12 @@ Bits      Field
 255:208   start time of the window
 ========  ======================================================================
 
-The export record (kind 0x23) carries 37 registers of one campaign. Beat
-``b`` (0 to 6) of campaign ``c`` carries registers ``37b`` to ``37b + 36``,
-register ``37b + i`` in bits ``32 + 6i + 5`` to ``32 + 6i``. Beat 6 carries
-registers 222 to 255 and zeros above them.
+The export record (kind 0x23) carries 37 registers of one campaign. A
+campaign has ``ceil(m / 37)`` export records (7 at full size, 1 at the
+formal size). Beat ``b`` of campaign ``c`` carries registers ``37b`` to
+``37b + 36``, register ``37b + i`` in bits ``32 + 6i + 5`` to ``32 + 6i``,
+and zeros for register numbers of ``m`` and above. At full size beat 6
+carries registers 222 to 255.
 
 ========  ======================================================================
 Bits      Field
@@ -253,22 +301,27 @@ Order of records
 ~~~~~~~~~~~~~~~~
 
 Records of window ``w`` all come before any record of window ``w+1``. Within
-the flush of window ``w``, write ``X(c)`` for the seven export records of
-campaign ``c`` in beat order and ``Y(c)`` for its result record (absent when
-``V = m``). The order is exact:
+the flush of window ``w``, write ``X(c)`` for the export records of campaign
+``c`` in beat order and ``Y(c)`` for its result record (absent when
+``V = m``). The result lag ``L`` is 8 at every size. The order is exact:
 
 * With ``EXPORT`` clear: ``Y(0)``, ``Y(1)`` and so on to ``Y(C-1)``, then
   the window-end record.
-* With ``EXPORT`` set: ``X(0)`` to ``X(7)``, then for each ``c`` from 8 to
-  ``C-1`` the records ``Y(c-8)`` and ``X(c)``, then ``Y(C-8)`` to ``Y(C-1)``,
-  then the window-end record. The result of campaign ``c`` therefore comes
-  right after the export records of campaign ``c+8``, or after the last
-  export record of the window when ``c+8`` is ``C`` or more.
+* With ``EXPORT`` set: ``X(0)`` to ``X(L-1)``, then for each ``c`` from ``L``
+  to ``C-1`` the records ``Y(c-L)`` and ``X(c)``, then the remaining results
+  from ``Y(max(C-L, 0))`` to ``Y(C-1)``, then the window-end record. The
+  result of campaign ``c`` therefore comes right after the export records of
+  campaign ``c+L``, or after the last export record of the window when
+  ``c+L`` is ``C`` or more.
 
 Every campaign is exported when ``EXPORT`` is set, including one without
 events, whose registers are all zero. A window without data writes only its
 window-end record, with no export records. A skip writes only its window-end
-record, with the skip flag.
+record, with the skip flag and zero result records and events.
+
+A flush of a window without data is still a flush (``flush_scan`` is 1) and
+releases its parity. STATUS.FLUSHING is high from the hand-over of a flush
+or skip until its window-end record has left the port.
 
 Flush duration
 ~~~~~~~~~~~~~~
@@ -282,8 +335,11 @@ back-pressure stalls the walk, and no register is lost.
 The flush of window ``w`` must finish before the first event of window
 ``w+2`` reaches its lane, or that event waits and stops its port. With
 events arriving in time order at ``S`` milliseconds of event time per cycle,
-this holds when ``(WINDOW_LEN - LATENESS) / S`` is at least 8,600 cycles
-(the flush time plus the close latency of 224 cycles and the hand-over).
+this holds when ``(WINDOW_LEN - LATENESS) / S`` is at least 8,700 cycles.
+This is the flush time, the close latency of 232 cycles, and up to 100
+cycles from the close to the hand-over while the last queued events of the
+window reach their banks (eight queued entries served within eight cycles
+each, and the crossbar and bank pipelines).
 
 Registers
 ---------
@@ -409,7 +465,10 @@ counters satisfy::
     EVENTS_IN = EVENTS_COUNTED + EVENTS_LATE + EVENTS_EARLY
 
 and ``EVENTS_COUNTED`` equals the sum of the events fields of the window-end
-records.
+records. CTRL.CLEAR_COUNT clears the counters of this table and not the
+banks' event counts of the open windows, which feed the window-end records,
+so these equations hold over an interval only when no CLEAR_COUNT fell
+inside one of its windows.
 
 Errors
 ------
