@@ -12,6 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLES = {
     "gigha": (ROOT / "dv" / "mutants" / "mutants.tsv", "M"),
     "hh": (ROOT / "dv" / "mutants" / "hh_mutants.tsv", "H"),
+    "du": (ROOT / "dv" / "mutants" / "du_mutants.tsv", "D"),
 }
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
@@ -35,6 +36,14 @@ HH_UNITS = {
     "gtw_hh_sketch_bank.sv": ("hh_sketch_bank", "unit:hh_sketch_bank"),
     "gtw_hh_reporter.sv": ("hh_reporter", "unit:hh_reporter"),
     "gtw_hh_regs.sv": ("hh_regs", "unit:hh_regs"),
+}
+
+# Units of the distinct-user counter, which has its own table
+DU_UNITS = {
+    "gtw_du_user_hash.sv": ("du_user_hash", "unit:du_user_hash"),
+    "gtw_du_register_bank.sv": ("du_register_bank", "unit:du_register_bank"),
+    "gtw_du_estimator.sv": ("du_estimator", "unit:du_estimator"),
+    "gtw_du_regs.sv": ("du_regs", "unit:du_regs"),
 }
 
 CONTROL_WORDS = re.compile(
@@ -128,7 +137,7 @@ def main():
                         help="draw only this kind, to replace a row that left the table")
     args = parser.parse_args()
     table_path, prefix = TABLES[args.block]
-    units = HH_UNITS if args.block == "hh" else UNITS
+    units = {"gigha": UNITS, "hh": HH_UNITS, "du": DU_UNITS}[args.block]
 
     rows = []
     if table_path.exists():

@@ -57,6 +57,9 @@ def test_command(test, file_list, outdir):
     if kind == "unit":
         return sim + ["-f", str(file_list), f"dv/unit/{name}/tb_{name}.sv", "--top", f"tb_{name}",
                       seed_option, "1"]
+    if kind == "du":
+        return sim + ["-f", str(file_list), "-f", "dv/du_top/tb.f", "--top", "tb_du_top", seed_option,
+                      top_seed(name, "du_top"), f"+TEST={name}", f"+OUTDIR={outdir}"]
     if kind == "hh":
         return sim + ["-f", str(file_list), "-f", "formal/gtw_hh_props.f", "-f", "dv/hh_top/tb.f",
                       "--top", "tb_hh_top", seed_option, top_seed(name, "hh_top"), f"+TEST={name}",
@@ -68,6 +71,8 @@ def test_command(test, file_list, outdir):
 def base_list(test):
     """Return the file list of the block that a test builds."""
     kind, name = test.split(":")
+    if kind == "du" or name.startswith("du_"):
+        return ROOT / "rtl" / "gtw_du.f"
     engine = kind == "hh" or name.startswith("hh_")
     return ROOT / "rtl" / ("gtw_hh.f" if engine else "gtw.f")
 
