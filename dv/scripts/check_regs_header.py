@@ -10,14 +10,17 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 GTW_DOC = ROOT / "doc" / "interface.rst"
 HH_DOC = ROOT / "doc" / "hh_interface.rst"
+DU_DOC = ROOT / "doc" / "du_interface.rst"
 
-# Specification, header, macro prefix, and the section holding each field table. The engine's
-# specification keeps the CTRL bits of Gigha-TWA and gives no table of its own for them.
+# Specification, header, macro prefix, and the section holding each field table. The specifications
+# of the engine and the counter keep the CTRL bits of Gigha-TWA and give no table of their own.
 PAIRS = [
     (GTW_DOC, ROOT / "include" / "gtw_regs.h", "GTW_",
      [("CTRL", GTW_DOC, "CTRL"), ("STATUS", GTW_DOC, "STATUS")]),
     (HH_DOC, ROOT / "include" / "gtw_hh_regs.h", "GTW_HH_",
      [("CTRL", GTW_DOC, "CTRL"), ("STATUS", HH_DOC, "CTRL and STATUS")]),
+    (DU_DOC, ROOT / "include" / "gtw_du_regs.h", "GTW_DU_",
+     [("CTRL", GTW_DOC, "CTRL"), ("STATUS", DU_DOC, "CTRL and STATUS")]),
 ]
 HEADING_CHARS = "=-~^\"'`#*+.:_"
 BORDER = re.compile(r"^=+( +=+)*\s*$")
@@ -128,8 +131,8 @@ def parse_document(path, prefix, fields):
                 indices, lambda k, base=base, stride=stride: base + stride * k)
         else:
             expected[f"{prefix}{name}_OFFSET"] = int(offset, 16)
-        if name == "ID":
-            expected[f"{prefix}ID_VALUE"] = int(reset, 16)
+        if name in ("ID", "VERSION"):
+            expected[f"{prefix}{name}_VALUE"] = int(reset, 16)
     print(f"document: {len(rows)} register rows")
 
     # CTRL and STATUS fields
