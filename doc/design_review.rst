@@ -473,7 +473,7 @@ Review of the plan
        takes about 47,000 cycles.
      - minor
      - Export records leave as read, and each result follows the export
-       records of the campaign eight campaigns later. The order is stated
+       records of the campaign seven campaigns later. The order is stated
        exactly and a small result queue sits beside the export path.
      - ``unit:du_estimator``, ``du:basic``, ``du:export_backpressure``,
        ``du:flush_duration``

@@ -311,8 +311,8 @@ the flush of window ``w``, write ``X(c)`` for the export records of campaign
   to ``C-1`` the records ``Y(c-L)`` and ``X(c)``, then the remaining results
   from ``Y(max(C-L, 0))`` to ``Y(C-1)``, then the window-end record. The
   result of campaign ``c`` therefore comes right after the export records of
-  campaign ``c+L``, or after the last export record of the window when
-  ``c+L`` is ``C`` or more.
+  campaign ``c+L-1`` (seven campaigns later), or after the last export
+  record of the window when ``c+L-1`` is ``C-1`` or more.
 
 Every campaign is exported when ``EXPORT`` is set, including one without
 events, whose registers are all zero. A window without data writes only its
