@@ -15,6 +15,12 @@ spills it fails a late or early event dropped while the ring always kept
 four entries free. The top-level tests were written from the interface
 specification without reference to the RTL.
 
+The record version tests also write every accepted record to the event file
+as it arrived. The group-by then applies the record checks itself (TKEEP,
+version 1 or 2, type, and the reserved bytes of the record's version), sums
+only the events that pass, and compares its own reject counts with the
+counters, so a fault shared by the model and the block still shows.
+
 Use cases
 ---------
 
@@ -46,6 +52,10 @@ Use cases
    * - Table pressure
      - ``top:table_pressure``, ``top:table_overflow``, ``top:spill_flush``
      - spilled keys at 12,288 keys per window (target below 1 in 10,000)
+   * - Exact counts with records of versions 1 and 2 mixed at line rate
+     - ``top:version_mix``
+     - 24,000 events in four windows with half of all records in version 2
+       and random campaign and user fields, back-pressure cycles (target 0)
 
 Corner cases
 ------------
@@ -95,6 +105,18 @@ Corner cases
      - ``top:modes``, ``top:registers``, ``unit:regs``
    * - Every enable refusal
      - ``top:enable_refusals``, ``unit:regs``
+   * - Version 2 records with a nonzero byte 22 or 23, version 1 records
+       with a nonzero byte in 20 to 31 (each byte) or with the version 2
+       fields, versions 0, 3 and 255, and records with two faults counted
+       under the first check that fails, around valid events of both
+       versions, with rejected watermarks that must not close a window
+     - ``top:version_reject``
+   * - Enable with TVALID held on both ports, from reset and after drains
+       that move the origin below the old current window or into it with
+       shorter windows: TREADY low up to the enable response, no fall within
+       8 cycles of its rise, and every event counted once in the new run's
+       windows
+     - ``top:enable_stream``
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``
@@ -437,6 +459,10 @@ with the properties of ``formal/gtw_hh_props.f`` bound as assertions. The
 unit tests check one unit of the engine against a reference in their own
 testbench.
 
+In ``hh:version_mix`` and ``hh:version_reject`` the NumPy check also judges
+every accepted record itself against the record checks, as for Gigha-TWA,
+and takes its events from the records that pass.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -521,6 +547,16 @@ testbench.
    * - ``hh:review_drain_enable``
      - An enable between drain rounds ends the drain after the report in
        progress
+   * - ``hh:version_mix``
+     - 40,000 events of 2,048 Zipf keys at line rate with ``P`` of 2, half
+       of all records in version 2 with random campaign and user fields,
+       checked for exact reports and back-pressure of at most 1%
+   * - ``hh:version_reject``
+     - Version 2 records with a nonzero byte 22 or 23, version 1 records
+       with a nonzero byte in 20 to 31, versions 0, 3 and 255, and records
+       with two faults, counted per reason around heavy and light keys of
+       both versions over two panes, with rejected watermarks that must not
+       close a pane
    * - ``hh:random_soak``
      - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
        weights, origin, sources) over many panes, each mixing Zipf and
@@ -621,3 +657,142 @@ file stay above the target and every cover point below is still hit. Both tests 
    * - ``c_hh_cell_spacing_4``
      - The same at four cycles
      - ``unit:hh_sketch_bank``, ``hh:storm``, ``hh:p_sweep``
+
+Distinct-user counter tests
+---------------------------
+
+The counter's top-level tests drive ``gtw_du_top`` at full size through the
+bus models of the engine's testbench and check every output record against a
+transaction-level model written from the Distinct-user counter interface
+specification. The model has its own user hash, its own estimator and its
+own linear-counting table, and checks its hash, ``A`` and the table against
+the examples and constants of the specification before every test. ``A`` is
+computed as an exact fraction with 128-bit integers and rounded half up. The
+tests run as ``du:<test>`` on fixed seeds (``dv/du_top/tests.txt``).
+
+Because the registers are maxima, the model knows every register exactly at
+a hand-over except for the events that may be counted or dropped as late. An
+event is uncertain when it was accepted within the close latency (224 cycles)
+before the close of its window, not counting the cycles in which its port
+was held not ready. For each window and campaign the model keeps lower
+registers, from the sure events only, and upper registers, which also take
+the uncertain ones. It checks the following on every flush:
+
+* every exported register lies between its lower and upper value;
+* ``V`` of a result lies between ``V`` of the upper and of the lower
+  registers, and ``Z`` likewise;
+* the estimate and the flags follow from the record's own ``V`` and ``Z``,
+  bit for bit, including the linear-counting switch and saturation;
+* with ``EXPORT`` set, ``V`` and ``Z`` of a result equal those of the
+  registers exported for its campaign just before, and a campaign without a
+  result exports only zeros;
+* a campaign whose lower and upper registers are equal gives exactly the
+  model's result;
+* the records come in the order of the specification, with export records in
+  beat order, each result eight campaigns after its export records, results
+  absent only where the upper registers are all zero, and the window-end
+  record last;
+* the window-end record names its window and start time, counts the results
+  written, and counts events between the sure and the possible count, and a
+  skip covers only windows without a sure event.
+
+Hand-overs, flush done pulses and closes are taken from the observation
+points. With the output ready since the hand-over, a flush with data must
+end within 8,320 cycles and one without data within 31. When the counter is
+idle after a drain, every counter of the record checks must equal the
+model's, the output counters must equal the records seen, ``EVENTS_LATE``
+and ``EVENTS_EARLY`` must lie within the model's bounds, the conservation
+equations of the specification must hold, ``EVENTS_COUNTED`` must equal the
+sum of the window-end events, and the back-pressure counters must equal the
+cycles that the bus monitor saw. The bench also checks TKEEP, TLAST and the
+stability of TDATA on the output, TVALID and TREADY during reset, and the
+fairness bounds at the lane queues (a spread of at most 4 records served and
+a head wait of at most 8 cycles).
+
+Each data test writes ``du_<test>.events`` into the output folder and then
+runs ``python3 dv/scripts/du_groupby.py`` on it, which decides the fate of
+every record itself and recomputes the registers and the true distinct
+counts with NumPy. The test fails if that check fails. The file has one item
+per line, with the cycle of the observation point in decimal:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Meaning
+   * - ``run ORIGIN WINDOW_LEN LATENESS TYPE_SEL EXPORT``
+     - An enable from idle starts a run
+   * - ``input CYCLE PORT KEEP HEX``
+     - An accepted record half that is not absent, with its 32 TKEEP bits
+       in 8 hex digits and the record in 64 hex digits
+   * - ``close CYCLE WINDOW``
+     - The current window moved past ``WINDOW``
+   * - ``handover CYCLE WINDOW SCAN``
+     - A flush (``SCAN`` 1) or skip (``SCAN`` 0) was handed over
+   * - ``done CYCLE``
+     - A flush or skip finished
+   * - ``held CYCLE``
+     - The first cycle with output TREADY low since the last hand-over
+   * - ``record CYCLE HEX``
+     - An output record that left the port
+   * - ``counters C0 ... C24``
+     - The counters read on the idle counter
+   * - ``end`` or ``abort``
+     - The run was checked, or was cut by a reset
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``du:basic``
+     - Identification and size registers, then six campaigns of 1 to 3,000
+       users in one window, with export off and on, each result exact
+   * - ``du:line_rate_uniform``
+     - 200,000 events at line rate over nine windows with uniform campaigns
+       and users, export off and on in two runs: no back-pressure, the
+       fairness bounds, queue peaks against QUEUE_PEAK, every flush within
+       its bound under load, and the relative error of the estimates
+   * - ``du:line_rate_zipf``
+     - The same with Zipf campaigns and uniform users (no back-pressure,
+       export off), then Zipf campaigns and Zipf users over 65,536 users
+       (back-pressure of at most 1%, export on)
+   * - ``du:storm``
+     - One user on all four lanes in random campaigns for 10,000 cycles,
+       then 4,096 users of one bank for 10,000 cycles: fairness at every
+       cycle, records served per lane and bank against the events accepted,
+       and exact results
+   * - ``du:user_patterns``
+     - Sequential and strided users (strides 1 to 2^56), random users, and
+       users one bit apart, in 19 campaigns, exact
+   * - ``du:linear_counting``
+     - Campaigns of 560 to 760 users, campaigns of 1 to 4 users, 96
+       campaigns whose registers are set one by one through users made with
+       the inverse hash so that ``E`` falls on both sides of 640, and
+       uniform registers of 23 to 57 for estimates near and above 2^32
+       (saturation)
+   * - ``du:watermarks``
+     - A straggler of an empty window sent 20 cycles before to 12 cycles
+       after the skip's change of window, cycle by cycle at a fixed phase of
+       the watermark scan, counted in its own window or dropped and never
+       counted later; then 16 skewed sources with one that stalls and idles
+       out, a force-close during a flush and a drain of two windows
+   * - ``du:mixed_checks``
+     - An enable refused for ``TYPE_SEL`` zero, then ``TYPE_SEL`` 1, 2 and 3
+       with every reject reason, version 1 events, campaigns of 1,024 and
+       above and filtered types mixed into counted traffic, every counter
+       exact
+   * - ``du:export_backpressure``
+     - Two windows with export records under random TREADY, long stalls and
+       a hold of 20,000 cycles during a flush: nothing lost, order exact
+   * - ``du:flush_duration``
+     - 70,000 events at line rate with the output always ready, export off
+       and on: each flush within 8,320 cycles of its hand-over, and an empty
+       window's flush within 31
+   * - ``du:reset_traffic``
+     - Reset in traffic and while a flush waits for the output, a read and
+       a refused configuration write in the first cycle after reset, the
+       counters and registers at their reset values, and an exact run after
+       the register clear
