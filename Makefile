@@ -19,11 +19,19 @@ HH_LINT_WAIVERS := rtl/gtw_hh_lint.vlt
 # not need, so slang's unused-package and empty-output warnings are off for the engine alone.
 HH_SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef \
   -Wno-unused-package-subroutine -Wno-empty-output-connection
+DU_F := rtl/gtw_du.f
+DU_TOP := gtw_du_top
+DU_FORMAL_F := rtl/gtw_du_formal.f
+DU_FORMAL_TOP := gtw_du_formal_top
+DU_LINT_WAIVERS := rtl/gtw_du_lint.vlt
+# The counter, like the engine, uses part of the shared package and leaves shared outputs open.
+DU_SLANG_WAIVERS := $(HH_SLANG_WAIVERS)
 
 # Steps of make ci, in order
 CI_STEPS := lint test elab mutants coverage formal
 
-.PHONY: all ci lint elab test mutants formal coverage synth synth-hh pnr pnr-hh clean print-tools
+.PHONY: all ci lint elab test mutants formal coverage synth synth-hh synth-du du-accuracy pnr pnr-hh \
+  clean print-tools
 
 all: ci
 
@@ -65,6 +73,14 @@ lint: | $(BUILD)
 	@echo "lint: heavy-hitter engine, layout size"
 	verilator --lint-only -Wall --top-module gtw_hh_layout_top $(HH_LINT_WAIVERS) -f layout/gtw_hh_layout.f
 	slang --quiet -Weverything -Werror $(HH_SLANG_WAIVERS) --top gtw_hh_layout_top -f layout/gtw_hh_layout.f
+	@echo "lint: distinct-user counter, full size"
+	verilator --lint-only -Wall --top-module $(DU_TOP) $(DU_LINT_WAIVERS) -f $(DU_F)
+	slang --quiet -Weverything -Werror $(DU_SLANG_WAIVERS) --top $(DU_TOP) -f $(DU_F)
+	@echo "lint: distinct-user counter, formal size"
+	verilator --lint-only -Wall --top-module $(DU_FORMAL_TOP) $(DU_LINT_WAIVERS) -f $(DU_FORMAL_F)
+	slang --quiet -Weverything -Werror $(DU_SLANG_WAIVERS) --top $(DU_FORMAL_TOP) -f $(DU_FORMAL_F)
+	@echo "lint: distinct-user counter, generated constant table"
+	python3 dv/scripts/gen_du_lc_table.py --check
 
 # Check the elaborated design for latches, loops and bad drivers
 elab: | $(BUILD)
@@ -76,10 +92,15 @@ elab: | $(BUILD)
 	$(call ELAB_CMD,$(HH_TOP),$(HH_F))
 	@echo "elab: heavy-hitter engine, formal size"
 	$(call ELAB_CMD,$(HH_FORMAL_TOP),$(HH_FORMAL_F))
+	@echo "elab: distinct-user counter, full size"
+	$(call ELAB_CMD,$(DU_TOP),$(DU_F))
+	@echo "elab: distinct-user counter, formal size"
+	$(call ELAB_CMD,$(DU_FORMAL_TOP),$(DU_FORMAL_F))
 
 # Run unit and top-level tests and the register header check
 test: | $(BUILD)
 	python3 dv/scripts/check_regs_header.py
+	python3 dv/scripts/du_groupby.py --selftest
 	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
 	  BUILD_DIR=$(abspath $(BUILD))/test dv/run_tests.sh
 
@@ -109,6 +130,15 @@ synth: | $(BUILD)
 synth-hh: | $(BUILD)
 	$(MAKE) --no-print-directory synth TOP=$(HH_TOP) RTL_F=$(HH_F) SYNTH_DIR=$(abspath $(BUILD))/synth_hh \
 	  SYNTH_TEST_LOG=$(abspath $(BUILD))/test/hh_line_rate_uniform.log
+
+# Synthesize the full-size distinct-user counter and check the same targets
+synth-du: | $(BUILD)
+	$(MAKE) --no-print-directory synth TOP=$(DU_TOP) RTL_F=$(DU_F) SYNTH_DIR=$(abspath $(BUILD))/synth_du \
+	  SYNTH_TEST_LOG=$(abspath $(BUILD))/test/du_line_rate_uniform.log
+
+# Sweep the counter's estimator with its hash and check the accuracy targets
+du-accuracy:
+	python3 dv/scripts/du_accuracy.py
 
 # Lay out the reduced-size block and check routing, timing, equivalence and the gate-level test
 pnr: | $(BUILD)
