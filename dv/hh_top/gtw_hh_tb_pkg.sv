@@ -47,7 +47,7 @@ package gtw_hh_tb_pkg;
   localparam bit [11:0] REG_TOP_K = 12'h074;
 
   localparam bit [31:0] HH_ID_VALUE = 32'h4754_4848;
-  localparam bit [31:0] HH_VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] HH_VERSION_VALUE = 32'h0001_0001;
   localparam bit [31:0] HH_PARAMS_VALUE = {8'(HH_ROWS), 8'(QUEUE_DEPTH), 8'(NUM_SOURCES), 4'(NUM_BANKS),
                                            4'(NUM_PORTS)};
   localparam bit [31:0] HH_PARAMS_1_VALUE = {8'(HH_TOPK_MAX), 8'(HH_CANDIDATES), 16'(HH_CELLS)};
@@ -288,6 +288,7 @@ package gtw_hh_tb_pkg;
     hh_config cfg;
     gtw_model ingest;
     int file_handle = 0;
+    bit log_records = 0;
     int unsigned run_index = 0;
     bit active = 0;
     longint unsigned run_cycle = 0;
@@ -380,6 +381,8 @@ package gtw_hh_tb_pkg;
     // event CYCLE TYPE AD TIME, preload CYCLE BANK ROW CELL SLOT VALUE, close CYCLE PANE,
     // handover CYCLE PANE SCAN, done CYCLE, held CYCLE, record CYCLE HEX, counters C0 ... C23,
     // and end or abort. A held line is the first cycle with report TREADY low after a hand-over.
+    // With log_records set, every accepted record half that is not absent also gives a line
+    // input CYCLE PORT KEEP HEX, for the group-by to judge on its own.
     function void open_log(string path);
       file_handle = $fopen(path, "w");
       if (file_handle == 0) tb_error($sformatf("cannot open the event file %s", path));
@@ -534,6 +537,13 @@ package gtw_hh_tb_pkg;
     function void accept_beat(longint unsigned cycle, int unsigned port, bit [BEAT_W-1:0] data,
                               bit [KEEP_W-1:0] keep);
       if (!active) return;
+      if (log_records) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          if (keep[RECORD_KEEP_W*half +: RECORD_KEEP_W] == '0) continue;
+          log_line($sformatf("input %0d %0d %h %h", cycle, port, keep[RECORD_KEEP_W*half +: RECORD_KEEP_W],
+                             data[RECORD_W*half +: RECORD_W]));
+        end
+      end
       ingest.accept_beat(cycle, port, data, keep);
       while (events_seen < ingest.events.size()) begin
         event_t item = ingest.events[events_seen];

@@ -43,7 +43,7 @@ class hh_steps;
     bit [RECORD_W-1:0] record;
     record = make_event(TYPE_IMPRESSION, 1, $urandom, time_ms, 5);
     script.push_pair(0, record, record, 32'h0000_FFFF, '0);
-    record[7:0] = 8'd2;
+    record[7:0] = 8'd3;
     script.push_pair(1, record, record, '0, '1);
     record = make_event(TYPE_IMPRESSION, 1, $urandom, time_ms, 5);
     record[15:8] = 8'd7;
@@ -225,6 +225,7 @@ endfunction
 `include "test_storm.svh"
 `include "test_review.svh"
 `include "test_soak.svh"
+`include "test_version.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -255,6 +256,8 @@ task automatic run_named_test(string name);
     "review_threshold_lowered": test_review_threshold_lowered();
     "review_drain_enable": test_review_drain_enable();
     "random_soak": test_random_soak();
+    "version_mix": test_version_mix();
+    "version_reject": test_version_reject();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

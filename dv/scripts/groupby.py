@@ -2,7 +2,9 @@
 """Group-by check of a top-level event file.
 
 Sums the accepted events per run, window and ad ID, and compares them with the
-result, late, early and spill records that the block wrote.
+result, late, early and spill records that the block wrote. When the file also
+holds the raw records (R lines), the records are judged here against the record
+checks, and the events that pass replace the testbench's event lines.
 """
 
 import sys
@@ -16,10 +18,21 @@ KIND_EARLY = 4
 KIND_SPILL = 5
 TYPE_IMPRESSION = 1
 TYPE_CLICK = 2
+TYPE_WATERMARK = 3
+VERSIONS = (1, 2)
 FLAG_COST_SATURATED = 4
+COUNTER_RECORDS_PORT0 = 0
+COUNTER_RECORDS_PORT1 = 1
 COUNTER_EVENTS_IN = 2
 COUNTER_DROPPED_LATE = 8
 COUNTER_DROPPED_SPILL = 9
+COUNTER_REJECT_VERSION = 10
+COUNTER_REJECT_TYPE = 11
+COUNTER_REJECT_RESERVED = 12
+COUNTER_REJECT_KEEP = 13
+COUNTER_WM_IGNORED = 14
+COUNTER_WM_REGRESSED = 15
+COUNTER_WM_ACCEPTED = 16
 
 
 class Run:
@@ -29,6 +42,7 @@ class Run:
         self.length = length
         self.events = []
         self.outputs = []
+        self.records = []
         self.counters = None
         self.aborted = False
 
@@ -53,6 +67,9 @@ def read_runs(path):
             elif tag == "O":
                 # cycle kind flags source window ad impressions clicks cost time
                 current.outputs.append([int(value) for value in fields[2:4] + fields[5:11]])
+            elif tag == "R":
+                # cycle port lane keep data, the last two in hex
+                current.records.append((int(fields[2]), int(fields[4], 16), int(fields[5], 16)))
             elif tag == "D":
                 current.counters = [int(value) for value in fields[1:]]
     return runs
@@ -70,13 +87,82 @@ def window_key(windows, ads):
     return windows.astype(np.int64) * (1 << 32) + ads.astype(np.int64)
 
 
+def byte_field(data, first, count):
+    return (data >> (8 * first)) & ((1 << (8 * count)) - 1)
+
+
+def judge_record(keep, data):
+    """Reason a record is rejected, or None; checks in the order TKEEP, version, type, reserved."""
+    if keep != (1 << 32) - 1:
+        return "keep"
+    version = byte_field(data, 0, 1)
+    if version not in VERSIONS:
+        return "version"
+    if byte_field(data, 1, 1) not in (TYPE_IMPRESSION, TYPE_CLICK, TYPE_WATERMARK):
+        return "type"
+    reserved = byte_field(data, 14, 2)
+    reserved |= byte_field(data, 22, 2) if version == 2 else byte_field(data, 20, 12)
+    return "reserved" if reserved else None
+
+
+def sort_rows(rows):
+    return rows[np.lexsort(rows.T[::-1])]
+
+
+def judge_records(run, failures):
+    """Event rows of the records that pass the checks, with the record counters compared."""
+    counts = {"keep": 0, "version": 0, "type": 0, "reserved": 0, "watermark": 0}
+    per_port = [0, 0]
+    events = []
+    versions = {1: 0, 2: 0}
+    for port, keep, data in run.records:
+        per_port[port] += 1
+        reason = judge_record(keep, data)
+        if reason:
+            counts[reason] += 1
+            continue
+        record_type = byte_field(data, 1, 1)
+        versions[byte_field(data, 0, 1)] += 1
+        if record_type == TYPE_WATERMARK:
+            counts["watermark"] += 1
+            continue
+        events.append([record_type, byte_field(data, 4, 4), byte_field(data, 8, 6), byte_field(data, 16, 4)])
+    expected = {
+        "RECORDS_PORT0": (COUNTER_RECORDS_PORT0, per_port[0]),
+        "RECORDS_PORT1": (COUNTER_RECORDS_PORT1, per_port[1]),
+        "REJECT_KEEP": (COUNTER_REJECT_KEEP, counts["keep"]),
+        "REJECT_VERSION": (COUNTER_REJECT_VERSION, counts["version"]),
+        "REJECT_TYPE": (COUNTER_REJECT_TYPE, counts["type"]),
+        "REJECT_RESERVED": (COUNTER_REJECT_RESERVED, counts["reserved"]),
+    }
+    for name, (index, value) in expected.items():
+        if run.counters[index] != value:
+            failures.append(f"{name} reads {run.counters[index]}, the records judged here give {value}")
+    marks = sum(run.counters[index] for index in (COUNTER_WM_IGNORED, COUNTER_WM_REGRESSED, COUNTER_WM_ACCEPTED))
+    if marks != counts["watermark"]:
+        failures.append(f"the watermark counters hold {marks}, {counts['watermark']} watermarks pass the checks")
+    judged = np.array(events, dtype=np.int64).reshape(-1, 4)
+    logged = np.array(run.events, dtype=np.int64).reshape(-1, 4)
+    if len(judged) != len(logged) or np.any(sort_rows(judged) != sort_rows(logged)):
+        failures.append(f"{len(judged)} events pass the checks here, the testbench logged {len(logged)} other ones")
+    print(
+        f"run {run.index}: {len(run.records)} records judged, {versions[1]} valid of version 1 and {versions[2]} of "
+        f"version 2, rejected {counts['keep']} for TKEEP, {counts['version']} for the version, {counts['type']} for "
+        f"the type and {counts['reserved']} for reserved bytes"
+    )
+    return judged
+
+
 def check_run(run):
     failures = []
     if run.counters is None:
         return [f"run {run.index} has no counter line"]
 
     # Accepted events grouped by window and ad ID
-    events = np.array(run.events, dtype=np.int64).reshape(-1, 4)
+    if run.records:
+        events = judge_records(run, failures)
+    else:
+        events = np.array(run.events, dtype=np.int64).reshape(-1, 4)
     event_type, event_ad, event_time, event_cost = events.T
     event_window = (event_time - run.origin) // run.length
     accepted_columns = np.stack(

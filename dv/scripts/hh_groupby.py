@@ -7,6 +7,8 @@ The testbench writes one line per item, each with the cycle of the observation p
     threshold CYCLE VALUE                       T from this cycle on (the write response)
     topk CYCLE VALUE                            K from this cycle on
     event CYCLE TYPE AD TIME                    an accepted impression or click
+    input CYCLE PORT KEEP HEX                   an accepted record half that is not absent, TKEEP in 8 and
+                                                the record in 64 hex digits (only in some tests)
     preload CYCLE BANK ROW CELL SLOT VALUE      a slot counter written straight into the sketch RAM
     close CYCLE PANE                            the current pane moved past PANE
     handover CYCLE PANE SCAN                    a report (SCAN 1) or skip (SCAN 0) was handed over
@@ -15,6 +17,10 @@ The testbench writes one line per item, each with the cycle of the observation p
     record CYCLE HEX                            one output record, 64 hex digits
     counters C0 ... C23                         the counters read on the idle engine
     end | abort                                 the run was checked, or was cut by a reset
+
+When input lines are present, the records are judged here against the record checks (TKEEP,
+version 1 or 2, type, reserved bytes 14-15 and 20-31 of version 1 or 22-23 of version 2), and the
+events that pass must be exactly the event lines.
 
 A preload sets its slot at that cycle, for the one pane from c-5 to c+2 that uses the slot, where c
 is the current pane. Events counted later add to it, and events counted earlier are lost.
@@ -60,7 +66,10 @@ FLAG_SATURATED = 1
 FLAG_SKIP = 1
 FLAG_INCOMPLETE = 2
 
+RECORDS_PORT0, RECORDS_PORT1 = 0, 1
 EVENTS_IN, EVENTS_COUNTED, EVENTS_LATE, EVENTS_EARLY = 2, 3, 4, 5
+REJECT_VERSION, REJECT_TYPE, REJECT_RESERVED, REJECT_KEEP = 6, 7, 8, 9
+WM_IGNORED, WM_REGRESSED, WM_ACCEPTED = 10, 11, 12
 PANES_CLOSED, FORCE_CLOSES, SKIP_AHEADS = 13, 14, 15
 ADMISSIONS, REFUSALS, EVICTIONS = 18, 19, 20
 REPORTS, RESULT_RECORDS, INCOMPLETE_REPORTS = 21, 22, 23
@@ -75,9 +84,10 @@ ROW_MATRIX = [
 ]
 
 HEX_DIGITS = set("0123456789abcdefABCDEF")
-LINE_FIELDS = {"run": 5, "event": 4, "preload": 6, "close": 2, "handover": 3, "done": 1, "held": 1, "threshold": 2,
-               "topk": 2, "record": 2, "counters": COUNTERS, "end": 0, "abort": 0}
-LISTS = ("event", "preload", "close", "handover", "done", "held", "threshold", "topk", "record")
+HEX_FIELDS = {("record", 1), ("input", 2), ("input", 3)}
+LINE_FIELDS = {"run": 5, "event": 4, "input": 4, "preload": 6, "close": 2, "handover": 3, "done": 1, "held": 1,
+               "threshold": 2, "topk": 2, "record": 2, "counters": COUNTERS, "end": 0, "abort": 0}
+LISTS = ("event", "input", "preload", "close", "handover", "done", "held", "threshold", "topk", "record")
 
 
 class Run:
@@ -122,7 +132,9 @@ def read_runs(lines):
                 raise ValueError
             if tag == "record" and (len(values[1]) != 64 or not set(values[1]) <= HEX_DIGITS):
                 raise ValueError
-            numbers = [int(text, 16) if tag == "record" and position == 1 else int(text)
+            if tag == "input" and (len(values[2]) != 8 or len(values[3]) != 64):
+                raise ValueError
+            numbers = [int(text, 16) if (tag, position) in HEX_FIELDS else int(text)
                        for position, text in enumerate(values)]
         except ValueError:
             errors.append(f"line {number} cannot be read: {line.strip()[:80]}")
@@ -359,6 +371,57 @@ def preload_slots(run, close_cycle, fail):
     return slots
 
 
+def judge_record(keep, data):
+    """Reason a record is rejected, or None, in the order TKEEP, version, type, reserved."""
+    version = field(data, 0, 8)
+    if keep != MAX32:
+        return "keep"
+    if version not in (1, 2):
+        return "version"
+    if field(data, 8, 8) not in (1, 2, 3):
+        return "type"
+    reserved = field(data, 112, 16) | (field(data, 176, 16) if version == 2 else field(data, 160, 96))
+    return "reserved" if reserved else None
+
+
+def judge_inputs(run, events, fail, say):
+    """The events of the records that pass the checks, with the record counters compared."""
+    counters = run.counters
+    reasons = Counter()
+    ports = Counter()
+    versions = Counter()
+    judged = []
+    for cycle, port, keep, data in run.lists["input"]:
+        ports[port] += 1
+        reason = judge_record(keep, data)
+        if reason:
+            reasons[reason] += 1
+            continue
+        versions[field(data, 0, 8)] += 1
+        if field(data, 8, 8) == 3:
+            reasons["watermark"] += 1
+            continue
+        judged.append([cycle, field(data, 8, 8), field(data, 32, 32), field(data, 64, 48)])
+    for index, name, seen in ((RECORDS_PORT0, "RECORDS_PORT0", ports[0]), (RECORDS_PORT1, "RECORDS_PORT1", ports[1]),
+                              (REJECT_KEEP, "REJECT_KEEP", reasons["keep"]),
+                              (REJECT_VERSION, "REJECT_VERSION", reasons["version"]),
+                              (REJECT_TYPE, "REJECT_TYPE", reasons["type"]),
+                              (REJECT_RESERVED, "REJECT_RESERVED", reasons["reserved"])):
+        if counters[index] != seen:
+            fail(f"{name} reads {counters[index]}, the records judged here give {seen}")
+    marks = counters[WM_IGNORED] + counters[WM_REGRESSED] + counters[WM_ACCEPTED]
+    if marks != reasons["watermark"]:
+        fail(f"the watermark counters hold {marks}, {reasons['watermark']} watermarks pass the record checks")
+    judged = np.array(judged, dtype=np.int64).reshape(-1, 4)
+    ordered = [rows[np.lexsort(rows.T[::-1])] for rows in (judged, events)]
+    if len(judged) != len(events) or np.any(ordered[0] != ordered[1]):
+        fail(f"{len(judged)} events pass the record checks here, the testbench logged {len(events)} other ones")
+    say(f"run {run.index}: {len(run.lists['input'])} records judged, {versions[1]} valid of version 1 and "
+        f"{versions[2]} of version 2, rejected {reasons['keep']} for TKEEP, {reasons['version']} for the version, "
+        f"{reasons['type']} for the type and {reasons['reserved']} for reserved bytes")
+    return judged
+
+
 def check_run(run, say):
     failures = []
     fail = failures.append
@@ -378,8 +441,10 @@ def check_run(run, say):
         return failures
     counters = run.counters
 
-    # Classify the events
+    # Classify the events, judged here from the records when the file holds them
     events = np.array(run.lists["event"], dtype=np.int64).reshape(-1, 4)
+    if run.lists["input"]:
+        events = judge_inputs(run, events, fail, say)
     cycle, kind, ad, time = events.T
     pane = np.where(time >= run.origin, (time - run.origin) // run.length, -1)
     weight = ((kind == 1) & (run.weight_sel & 1 > 0)) | ((kind == 2) & (run.weight_sel & 2 > 0))
@@ -866,6 +931,38 @@ def closes_during_skips(lines):
     return found, last_done
 
 
+def with_inputs(lines, rng):
+    """The first run of a file with an input line for every event and one reject of each reason."""
+    copy, index = [], 0
+    end = lines.index("end")
+    rejects = Counter()
+    for line in lines[:end]:
+        copy.append(line)
+        fields = line.split()
+        if fields[0] != "event":
+            continue
+        cycle, kind, key, time = (int(value) for value in fields[1:])
+        record = 1 | kind << 8 | rng.randrange(16) << 16 | key << 32 | time << 64 | rng.randrange(1 << 32) << 128
+        if index % 2:
+            record = record + 1 | rng.randrange(1 << 16) << 160 | rng.randrange(1, 1 << 64) << 192
+        copy.append(f"input {cycle} {index % 2} ffffffff {record:064x}")
+        index += 1
+    for reason, record in (("version", 3), ("reserved", 2 | 1 << 8 | 1 << 176), ("reserved", 1 | 2 << 8 | 1 << 200),
+                           ("type", 2 | 7 << 8)):
+        copy.insert(2, f"input {copy[2].split()[1]} 1 ffffffff {record:064x}")
+        rejects[reason] += 1
+    copy.insert(2, f"input {copy[2].split()[1]} 0 0000ffff {1:064x}")
+    rejects["keep"] += 1
+    counters = [int(value) for value in lines[end - 1].split()[1:]]
+    counters[RECORDS_PORT0] = (index + 1) // 2 + 1
+    counters[RECORDS_PORT1] = index // 2 + 4
+    for position, reason in ((REJECT_VERSION, "version"), (REJECT_TYPE, "type"), (REJECT_RESERVED, "reserved"),
+                             (REJECT_KEEP, "keep")):
+        counters[position] = rejects[reason]
+    copy[-1] = "counters " + " ".join(str(value) for value in counters)
+    return copy + ["end"]
+
+
 def selftest():
     lines, engine, refusing = synthesize()
     print(f"self-test: model wrote {len(lines)} lines in 3 runs, run 0 with {len(engine.reports)} reports and "
@@ -983,7 +1080,26 @@ def selftest():
           f"{'caught: ' + caught[0] if caught else 'NOT CAUGHT'}")
     if not caught:
         problems.append("close during a report after a held skip")
-    checks = len(corruptions) + 4
+    # Records judged here: version 2 counted as valid, and a reserved byte of either version caught
+    judged = with_inputs(lines, random.Random(3))
+    failures = check_lines(judged, lambda text: None)[1]
+    print(f"self-test: file with input lines: {len(failures)} failures{': ' + failures[0] if failures else ''}")
+    if failures:
+        problems.append("file with input lines")
+    for name, offset in (("version 2 with byte 22 set", 176), ("version 1 with byte 25 set", 200)):
+        copy = list(judged)
+        version = 2 if offset == 176 else 1
+        inputs = [(at, copy[at].split()) for at, line in enumerate(copy) if line.startswith("input")]
+        at, (tag, cycle, port, keep, text) = next((at, fields) for at, fields in inputs
+                                                  if judge_record(int(fields[3], 16), int(fields[4], 16)) is None
+                                                  and field(int(fields[4], 16), 0, 8) == version)
+        copy[at] = f"{tag} {cycle} {port} {keep} {int(text, 16) | 1 << offset:064x}"
+        failures = check_lines(copy, lambda text: None)[1]
+        caught = [text for text in failures if "pass the record checks" in text]
+        print(f"self-test: {name}: {len(failures)} failures, {'caught: ' + caught[0] if caught else 'NOT CAUGHT'}")
+        if not caught:
+            problems.append(name)
+    checks = len(corruptions) + 7
     print(f"self-test: {checks - len(problems)} of {checks} checks passed, "
           f"{'FAILED: ' + ', '.join(problems) if problems else 'passed'}")
     return 1 if problems else 0

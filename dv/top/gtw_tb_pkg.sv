@@ -34,6 +34,10 @@ package gtw_tb_pkg;
   localparam int unsigned TYPE_CLICK = 2;
   localparam int unsigned TYPE_WATERMARK = 3;
 
+  // Record versions
+  localparam bit [7:0] RECORD_VERSION_1 = 8'd1;
+  localparam bit [7:0] RECORD_VERSION_2 = 8'd2;
+
   // Output record kinds and flags
   localparam int unsigned KIND_RESULT = 1;
   localparam int unsigned KIND_WINDOW_END = 2;
@@ -98,7 +102,7 @@ package gtw_tb_pkg;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
 
   localparam bit [31:0] ID_VALUE = 32'h4754_5741;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam bit [31:0] PARAMS_VALUE = {8'(WAYS), 8'(QUEUE_DEPTH), 8'(NUM_SOURCES), 4'(NUM_BANKS), 4'(NUM_PORTS)};
 
   // Counter indices
@@ -226,7 +230,7 @@ package gtw_tb_pkg;
   function automatic bit [RECORD_W-1:0] make_record(int unsigned record_type, int unsigned source, bit [31:0] ad,
                                                      longint unsigned time_ms, bit [31:0] cost);
     bit [RECORD_W-1:0] record = '0;
-    record[7:0] = 8'd1;
+    record[7:0] = RECORD_VERSION_1;
     record[15:8] = 8'(record_type);
     record[31:16] = 16'(source);
     record[63:32] = ad;
@@ -242,6 +246,31 @@ package gtw_tb_pkg;
 
   function automatic bit [RECORD_W-1:0] make_watermark(int unsigned source, longint unsigned watermark);
     return make_record(TYPE_WATERMARK, source, $urandom, watermark, $urandom);
+  endfunction
+
+  // Version 2 keeps every field of version 1 and adds the campaign (bytes 20-21) and the user (bytes 24-31).
+  // Bytes 22-23 stay reserved.
+  function automatic bit [RECORD_W-1:0] with_version2(bit [RECORD_W-1:0] record, bit [15:0] campaign,
+                                                       bit [63:0] user);
+    record[7:0] = RECORD_VERSION_2;
+    record[175:160] = campaign;
+    record[191:176] = '0;
+    record[255:192] = user;
+    return record;
+  endfunction
+
+  // Random campaign, and a user that is never zero so that the record is a reserved fault as version 1
+  function automatic bit [RECORD_W-1:0] random_version2(bit [RECORD_W-1:0] record);
+    bit [63:0] user = {$urandom, $urandom};
+    if (user == '0) user = 64'h1;
+    return with_version2(record, 16'($urandom), user);
+  endfunction
+
+  // Reserved bytes of a record: 14-15 in both versions, 20-31 in version 1 and 22-23 in version 2
+  function automatic bit reserved_clear(bit [RECORD_W-1:0] record);
+    if (record[127:112] != '0) return 0;
+    if (record[7:0] == RECORD_VERSION_2) return record[191:176] == '0;
+    return record[255:160] == '0;
   endfunction
 
   // Output record fields
@@ -364,6 +393,20 @@ package gtw_tb_pkg;
       push_beat(port, {record1, record0}, {keep1, keep0});
     endfunction
 
+    // Pair the records in random order, two per beat on a random port. An odd record goes with an absent half.
+    function void push_shuffled(bit [RECORD_W-1:0] records[$], bit [RECORD_KEEP_W-1:0] keeps[$]);
+      int unsigned order[$];
+      foreach (records[index]) order.push_back(index);
+      order.shuffle();
+      while (order.size() >= 2) begin
+        int unsigned first = order.pop_front();
+        int unsigned second = order.pop_front();
+        push_pair($urandom_range(1), records[first], records[second], keeps[first], keeps[second]);
+      end
+      if (order.size() == 1)
+        push_pair($urandom_range(1), records[order[0]], {8{$urandom}}, keeps[order[0]], '0);
+    endfunction
+
     // Put one record on a lane with the other half of the beat absent
     function void push_lane(int unsigned lane, bit [RECORD_W-1:0] record);
       bit [RECORD_W-1:0] filler = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -383,6 +426,116 @@ package gtw_tb_pkg;
 
     virtual function bit finished();
       return beat_data[0].size() == 0 && beat_data[1].size() == 0;
+    endfunction
+  endclass
+
+  // Reasons of rejection, in the order of the checks
+  localparam int unsigned REASON_KEEP = 0;
+  localparam int unsigned REASON_VERSION = 1;
+  localparam int unsigned REASON_TYPE = 2;
+  localparam int unsigned REASON_RESERVED = 3;
+  localparam int unsigned NUM_REASONS = 4;
+
+  // Records that the checks must reject, each counted under the reason it must land in
+  class gtw_reject_set;
+    bit [RECORD_W-1:0] records[$];
+    bit [RECORD_KEEP_W-1:0] keeps[$];
+    longint unsigned count[NUM_REASONS];
+
+    function void add(bit [RECORD_W-1:0] record, int unsigned reason, bit [RECORD_KEEP_W-1:0] keep = '1);
+      records.push_back(record);
+      keeps.push_back(keep);
+      count[reason]++;
+    endfunction
+
+    function longint unsigned total();
+      return count.sum();
+    endfunction
+
+    static function bit [7:0] nonzero_byte();
+      return 8'($urandom_range(255, 1));
+    endfunction
+
+    static function bit [RECORD_W-1:0] random_event(longint unsigned time_ms);
+      return make_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), $urandom, time_ms, $urandom);
+    endfunction
+
+    // One set of rejects around an event time. Its watermarks for sources 0 to sources-1 carry
+    // high_watermark, so a window closes if one of them is taken.
+    function void build(longint unsigned time_ms, longint unsigned high_watermark, int unsigned sources);
+      bit [RECORD_W-1:0] record;
+      bit [7:0] bad_versions[3] = '{8'd0, 8'd3, 8'd255};
+
+      // Version 2 with a nonzero byte 22 or 23
+      for (int unsigned index = 0; index < 16; index++) begin
+        record = random_version2(random_event(time_ms));
+        record[8 * (22 + index % 2) +: 8] = nonzero_byte();
+        add(record, REASON_RESERVED);
+      end
+
+      // Version 1 with a nonzero byte in 20 to 31, each byte once, and with the fields of version 2
+      for (int unsigned byte_index = 20; byte_index < 32; byte_index++) begin
+        record = random_event(time_ms);
+        record[8 * byte_index +: 8] = nonzero_byte();
+        add(record, REASON_RESERVED);
+      end
+      for (int unsigned index = 0; index < 4; index++) begin
+        record = random_version2(random_event(time_ms));
+        record[7:0] = RECORD_VERSION_1;
+        add(record, REASON_RESERVED);
+      end
+
+      // Bytes 14 and 15 in both versions
+      for (int unsigned index = 0; index < 4; index++) begin
+        record = random_event(time_ms);
+        if (index >= 2) record = random_version2(record);
+        record[8 * (14 + index % 2) +: 8] = nonzero_byte();
+        add(record, REASON_RESERVED);
+      end
+
+      // Versions 0, 3 and 255, half of them with the fields of version 2
+      foreach (bad_versions[position]) begin
+        for (int unsigned index = 0; index < 4; index++) begin
+          record = random_event(time_ms);
+          if (index % 2 == 1) record = random_version2(record);
+          record[7:0] = bad_versions[position];
+          add(record, REASON_VERSION);
+        end
+      end
+
+      // Records with two faults count under the first check that fails
+      record = random_event(time_ms);
+      record[7:0] = 8'd3;
+      record[15:8] = 8'd9;
+      add(record, REASON_VERSION);
+      record = random_event(time_ms);
+      record[7:0] = 8'd255;
+      record[8 * 14 +: 8] = nonzero_byte();
+      add(record, REASON_VERSION);
+      record = random_version2(random_event(time_ms));
+      record[15:8] = 8'd0;
+      record[8 * 22 +: 8] = nonzero_byte();
+      add(record, REASON_TYPE);
+      record = random_event(time_ms);
+      record[15:8] = 8'd4;
+      record[8 * 30 +: 8] = nonzero_byte();
+      add(record, REASON_TYPE);
+      record = random_event(time_ms);
+      record[7:0] = 8'd3;
+      add(record, REASON_KEEP, 32'h0000_FFFF);
+      record = random_version2(random_event(time_ms));
+      record[8 * 23 +: 8] = nonzero_byte();
+      add(record, REASON_KEEP, 32'hFFFF_FFFE);
+
+      // Watermarks with a reserved byte set, which must not close a window
+      for (int unsigned source = 0; source < sources; source++) begin
+        record = random_version2(make_watermark(source, high_watermark));
+        record[8 * (22 + source % 2) +: 8] = nonzero_byte();
+        add(record, REASON_RESERVED);
+        record = make_watermark(source, high_watermark);
+        record[8 * $urandom_range(31, 20) +: 8] = nonzero_byte();
+        add(record, REASON_RESERVED);
+      end
     endfunction
   endclass
 
@@ -421,6 +574,8 @@ package gtw_tb_pkg;
     int unsigned version_fault_ppm = 0;
     int unsigned type_fault_ppm = 0;
     int unsigned reserved_fault_ppm = 0;
+    int unsigned version2_ppm = 0;
+    longint unsigned version2_made[NUM_PORTS];
     int unsigned late_ppm = 0;
     int unsigned early_ppm = 0;
     longint unsigned late_offset = 0;
@@ -508,6 +663,10 @@ package gtw_tb_pkg;
             wm_next[source] += wm_interval;
             if (cycle >= wm_stop[source] && cycle < wm_resume[source]) continue;
             record = make_watermark(source, watermark_value(cycle, source));
+            if (roll_ppm(version2_ppm)) begin
+              record = random_version2(record);
+              version2_made[lane / 2]++;
+            end
             keep = '1;
             return;
           end
@@ -523,23 +682,30 @@ package gtw_tb_pkg;
       ad = pick_key(cycle);
       record = make_event(record_type, $urandom_range(event_sources - 1), ad, time_ms,
                           cost_max ? 32'hFFFF_FFFF : $urandom);
+      if (roll_ppm(version2_ppm)) record = random_version2(record);
       keep = '1;
 
       // Inject faults that make the record a reject
       if (roll_ppm(keep_fault_ppm)) begin
         do keep = $urandom; while (keep == '0 || keep == '1);
       end else if (roll_ppm(version_fault_ppm)) begin
-        do record[7:0] = $urandom; while (record[7:0] == 8'd1);
+        do record[7:0] = $urandom; while (record[7:0] inside {RECORD_VERSION_1, RECORD_VERSION_2});
       end else if (roll_ppm(type_fault_ppm)) begin
         do record[15:8] = $urandom; while (record[15:8] inside {8'd1, 8'd2, 8'd3});
       end else if (roll_ppm(reserved_fault_ppm)) begin
         int unsigned byte_index;
-        byte_index = $urandom_range(13);
-        byte_index = (byte_index < 2) ? 14 + byte_index : 18 + byte_index;
+        if (record[7:0] == RECORD_VERSION_2) begin
+          byte_index = $urandom_range(3);
+          byte_index = (byte_index < 2) ? 14 + byte_index : 20 + byte_index;
+        end else begin
+          byte_index = $urandom_range(13);
+          byte_index = (byte_index < 2) ? 14 + byte_index : 18 + byte_index;
+        end
         record[8*byte_index +: 8] = 8'($urandom_range(255, 1));
       end else begin
         events_left--;
         events_made++;
+        if (record[7:0] == RECORD_VERSION_2) version2_made[lane / 2]++;
       end
     endfunction
 
@@ -567,6 +733,7 @@ package gtw_tb_pkg;
   class gtw_model;
     gtw_config cfg;
     int file_handle = 0;
+    bit log_records = 0;
     int unsigned run_index = 0;
     bit active = 0;
     longint unsigned run_cycle = 0;
@@ -942,13 +1109,15 @@ package gtw_tb_pkg;
       if (!active) return;
       if (keep == '0) return;
       records_port[port]++;
+      if (log_records && file_handle != 0)
+        $fdisplay(file_handle, "R %0d %0d %0d %h %h", cycle, port, lane, keep, data);
 
       // Checks in the order of the specification
       if (keep != '1) begin
         reject_keep++;
         return;
       end
-      if (data[7:0] != 8'd1) begin
+      if (!(data[7:0] inside {RECORD_VERSION_1, RECORD_VERSION_2})) begin
         reject_version++;
         return;
       end
@@ -956,7 +1125,7 @@ package gtw_tb_pkg;
         reject_type++;
         return;
       end
-      if (data[127:112] != '0 || data[255:160] != '0) begin
+      if (!reserved_clear(data)) begin
         reject_reserved++;
         return;
       end

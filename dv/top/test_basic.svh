@@ -29,7 +29,7 @@ class basic_steps;
     bit [RECORD_W-1:0] record;
     record = make_event(TYPE_IMPRESSION, 1, $urandom, time_ms, 5);
     script.push_pair(0, record, record, 32'h0000_FFFF, '0);
-    record[7:0] = 8'd2;
+    record[7:0] = 8'd3;
     script.push_pair(1, record, record, '0, '1);
     record = make_event(TYPE_IMPRESSION, 1, $urandom, time_ms, 5);
     record[15:8] = 8'd7;

@@ -10,6 +10,8 @@
 `include "test_modes.svh"
 `include "test_packing.svh"
 `include "test_stall.svh"
+`include "test_version.svh"
+`include "test_enable.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -45,6 +47,9 @@ task automatic run_named_test(string name);
     "zero_cost": test_zero_cost();
     "flush_status": test_flush_status();
     "late_drop": test_late_drop();
+    "version_mix": test_version_mix();
+    "version_reject": test_version_reject();
+    "enable_stream": test_enable_stream();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
