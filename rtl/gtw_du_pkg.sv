@@ -17,14 +17,12 @@ package gtw_du_pkg;
   localparam int unsigned DU_Z_W = 66;
   localparam int unsigned DU_V_W = 9;
   localparam int unsigned DU_EVENTS_W = 48;
-  localparam int unsigned DU_LC_W = 11;
 
   // Update key: rank, register index and campaign from bit 0 up
   localparam int unsigned DU_KEY_INDEX_LSB = DU_REG_W;
 
   // Registers per export beat, after a 32-bit header
   localparam int unsigned DU_EXPORT_REGS = 37;
-  localparam int unsigned DU_EXPORT_HEADER_W = 32;
 
   // Output record kinds and flags
   localparam logic [7:0] DU_KIND_RESULT = 8'h21;
