@@ -43,6 +43,7 @@ DU_UNITS = {
     "gtw_du_user_hash.sv": ("du_user_hash", "unit:du_user_hash"),
     "gtw_du_register_bank.sv": ("du_register_bank", "unit:du_register_bank"),
     "gtw_du_estimator.sv": ("du_estimator", "unit:du_estimator"),
+    "gtw_du_divider.sv": ("du_estimator", "unit:du_estimator"),
     "gtw_du_regs.sv": ("du_regs", "unit:du_regs"),
 }
 
