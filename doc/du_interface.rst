@@ -169,7 +169,7 @@ bank            ``j[1:0]``              the low ``log2(banks)`` bits of ``j``
 position        ``j[4:2]``              the next ``log2(registers per word)`` bits
 word            ``c * 8 + j[7:5]``      ``c`` times the words per campaign, plus
                                         the remaining upper bits of ``j``
-bits of word    ``6 * position + 5`` to ``6 * position``
+bits of word    ``6k+5`` to ``6k``      ``6k+5`` to ``6k`` for position ``k``
 ==============  ======================  ========================================
 
 Each bank has one RAM per window parity, and window ``w`` uses parity

@@ -505,3 +505,264 @@ THRESHOLD write lowers ``T``. It repeats the drain request to window control
 while ``i_has_data`` is high after window control reports a drain done, and
 raises STATUS.DRAIN_DONE only when no slot holds data. An accepted enable
 ends the repetition.
+
+Distinct-user counter
+=====================
+
+The distinct-user counter (``rtl/gtw_du_top.sv``) reuses the ingest side of
+Gigha-TWA: port ingest, lane classifiers, lane queues, the bank crossbar,
+the watermark tracker and window control. Its own units are the user hash,
+the register bank, the estimator with its result slots, and the registers,
+with shared types in ``rtl/gtw_du_pkg.sv``. What is visible at the counter's
+ports and registers is specified in the distinct-user counter interface
+specification, which takes precedence.
+
+A user hash sits in front of each classifier and replaces the ad ID with the
+update key (rank, register index and campaign), so the classifier, the
+combiner, the queues and the crossbar carry registers instead of ad IDs.
+The classifier is built with ``BANK_FROM_KEY`` set, so the bank is the low
+bits of the register index, and it drops the events that the hash marks as
+not counted through its exclusion input. The combiner and the crossbar merge
+equal keys, which is harmless because a bank applies a maximum. The late and
+early side entries of the classifiers are left unconnected, because the
+counter drops those events and only counts them, and the crossbar's hold
+inputs are tied low.
+
+Window control sees the OR of the banks' has-data flags per parity as
+``i_table_live``, the queues', crossbar's and banks' parity busy flags as
+``i_parity_busy``, and the ports, user hashes and classifiers as well in
+``i_pipeline_busy``, so a skip never overtakes a straggler and a drain
+waits for every record inside. Its flush command starts the estimator, the
+estimator's done releases the parity, and its ownership flags hand each
+bank's RAM of the closed parity to the walk. ``i_init_done`` is the AND of
+the banks' clears after reset.
+
+User hash (``gtw_du_user_hash``)
+--------------------------------
+
+One user hash (``gtw_du_user_hash``) sits in each lane between port ingest
+and the lane classifier. It hashes the user ID of every record, finds the
+register index ``j`` and the rank, and rewrites the record so that the
+classifier sees the update key where the ad ID was. The classifier then
+checks, classifies and queues the record as in Gigha-TWA, with
+``BANK_FROM_KEY`` set and ``BANK_KEY_LSB`` at 6, so the bank is ``j[1:0]``.
+
+The unit is a five-stage pipeline whose stall works like the classifier's.
+A stage is free when it is empty or the next stage is free, and a record
+moves when its stage is free. Records leave in order at up to one per cycle,
+five cycles after they enter when the classifier never stalls. ``o_busy`` is
+high while any stage holds a record, and takes part in window control's
+pipeline busy.
+
+======  ==============================================================
+Stage   Work
+======  ==============================================================
+1       checks and exclusion of the input record, ``x = ~u + (u << 21)``
+2       ``x ^ (x >> 24)``, then ``x + (x << 3) + (x << 8)``
+3       ``x ^ (x >> 14)``, then ``x + (x << 2) + (x << 4)``
+4       ``x ^ (x >> 28)``, then ``x + (x << 31)``
+5       ``x ^ (x >> 31)``, then ``x + (x << 7) + (x << 26)``
+output  ``h = x ^ (x >> 33)``, index, rank and the output record
+======  ==============================================================
+
+Each stage ends in one 64-bit adder, and a sum of three terms passes
+through one carry-save layer first. The final XOR, the leading-zero count
+and the key are built after stage 5 without a register and go straight to
+the classifier's stage 1 registers, because a sixth stage would cost 160
+flops per lane.
+
+A stage carries only what the classifier needs: the valid bit, the 64-bit
+hash state, version, type, source and event time (80 bits, passed on
+unchanged), the low campaign bits for the key, the reserved verdict, the
+TKEEP error and the exclusion bits. This is 160 flops per stage and 800 per
+lane.
+
+Stage 1 gives an impression or click that passes the shared checks at most
+one exclusion bit, in this order: ``EXCLUDE_NO_USER`` for version 1,
+``EXCLUDE_CAMPAIGN`` for a campaign field of ``CAMPAIGNS`` or more (all 16
+bits are compared), and ``EXCLUDE_FILTERED`` when the record's type bit in
+``i_type_sel`` is clear. A record that fails a shared check, and any
+watermark, gets no exclusion, so the classifier counts it under its own
+reason.
+
+The output record keeps version, type, source and event time. The ad ID
+field holds the update key of a counted event and zero otherwise. Bytes 14
+and 15 are zero if the input passed the reserved check of its version and 1
+if not, and bytes 16 to 31 are zero. The classifier's reserved check on the
+output therefore gives the input's verdict for either version, at the same
+step of the check order.
+
+Synthesized alone at the slow corner, the unit has 301.9 ps of setup slack
+at the whole period. The worst path is the stage 1 adder from the record
+input, which carries the 600 ps input budget of the constraints. In the
+block that input comes from a port ingest register.
+
+Register bank (``gtw_du_register_bank``)
+----------------------------------------
+
+Each bank (``gtw_du_register_bank``) holds the registers whose index ``j``
+has its low bits equal to the bank number. They are kept in two
+``gtw_ram_1r1w`` of ``WORDS`` words, one for each window parity (8,192 words
+of 48 bits at full size). A word holds ``REGS_PER_WORD`` registers, with
+register ``k`` in bits ``6k+5`` to ``6k``. The campaign and the upper index
+bits sit side by side in the update key, so the word address is the key
+shifted down past the rank, bank and position bits, and no multiply is
+needed. The bank does not know its own number. An assertion checks that
+every update after reset carries the bank bits of the first one.
+
+An update reads its word, raises the register at its position to the larger
+of its value and the rank, and writes the whole word back. The bank takes
+one update in every cycle:
+
+=====  ===========================================================================
+Stage  Work
+=====  ===========================================================================
+S0     crossbar register, RAM read of the update's parity, lane events summed,
+       parity and address compared with the updates in S2 and S3
+S1     RAM data, with the writes that the read missed merged in
+S2     word of the update in S3 merged in, register raised to ``max(old, rank)``
+S3     whole word written, and kept one more cycle in the write log
+=====  ===========================================================================
+
+An update is written three cycles after it is accepted, so its read misses
+the writes of the three updates ahead of it. The update then in S3 writes at
+the same clock edge as the read, and the read returns the old word, so the
+bank keeps each written word for one more cycle in a write log. In S1 the
+bank takes the word of the update in S3 (two ahead) if its parity and
+address match, otherwise the write log (three ahead), and otherwise the RAM
+data. In S2 it takes the word of the update then in S3 (one ahead), whose
+result was not ready in S1. Every write carries the whole word with all
+earlier updates to it, so the newest matching write replaces the word
+outright. The address compares are made one stage early and registered, so
+S1 holds only a select behind the RAM output, and S2 a select and one 6-bit
+compare with select per register.
+
+======================  ==========================================================
+Output                  Meaning
+======================  ==========================================================
+``o_cnt_counted``       events of the update in S1, the cycle after acceptance
+``o_events[p]``         sum of ``o_cnt_counted`` for parity ``p``, from the next
+                        cycle, zero after ``i_release[p]``
+``o_has_data[p]``       set by the first update of parity ``p``, from the cycle
+                        after its S1, clear after ``i_release[p]``
+``o_parity_busy[p]``    an update of parity ``p`` is in S0 to S3, from acceptance
+                        until its write
+======================  ==========================================================
+
+While window control owns parity ``p`` (``i_flush_owns[p]``), the walk uses
+that RAM. ``i_walk_rd_en`` reads word ``i_walk_rd_addr`` of parity
+``i_walk_parity``, and the word comes back on ``o_walk_rd_data`` with
+``o_walk_rd_valid`` one cycle later. ``i_walk_clr_en`` writes zero to word
+``i_walk_clr_addr`` in the same cycle, which can be a different word from
+the one read. A clear in the cycle of the same word's read still returns the
+old word. The ports are steered by who is asking (an update in S0 or S3 of
+that parity, or a walk request of that parity), which ownership makes
+exclusive. Ownership is not decoded on the address and data nets, because
+they fan out to every macro row of the RAM and the decode cost about 300 ps.
+Assertions check that no update addresses an owned parity, that the walk
+addresses only an owned parity, and that every clear follows a read of the
+same word.
+
+After reset the bank writes zero to every word of both RAMs, one word per
+cycle, and raises ``o_init_done`` after ``WORDS`` cycles. The write-port
+select has a register of its own, because each RAM address and data bit
+drives all 64 macro rows of a full-size RAM.
+
+Estimator (``gtw_du_estimator``, ``gtw_du_divider``)
+----------------------------------------------------
+
+The estimator turns the closed parity of the register banks into result,
+export and window-end records. When window control hands a parity with data
+over, the estimator walks campaigns 0 to ``C-1`` and reads the same address
+of every bank in one cycle, which returns 32 registers, so a campaign takes
+eight reads. Read ``w`` of a campaign carries registers ``32w`` to
+``32w + 31``, register ``32w + 4p + b`` in position ``p`` of bank ``b``.
+Each word is cleared through the write port of its RAM in the cycle after
+its read. A skip, or a flush of a parity that no bank marks as holding data,
+writes only the window-end record. The event count of the record is summed
+from the banks, one bank per cycle, while the parity is owned by the flush,
+so the banks' counts of that parity must not change until the release.
+
+A read is issued only when everything it produces has a place, so
+back-pressure stops the walk and no register is lost. The first read of a
+campaign needs a free result slot. A read that completes an export record
+needs one of two beat credits, which is returned when the record is loaded
+into the output register. With the output ready, an export record goes from
+the returning word straight to the output register, and the two-entry beat
+FIFO fills only under back-pressure. With the one-cycle read of the RAM
+wrapper, two credits keep one read per cycle. A bank with one more read
+stage would need a third credit (``BEAT_DEPTH``) to keep that rate.
+
+V and Z are formed exactly in four stages:
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+1      register the returning word
+2      count, for every value ``k`` from 0 to R, the registers holding it
+3      weigh the counts by ``2^(R-k)``: bit ``b`` of every count forms one
+       row shifted by ``b``, and the rows are summed in two halves of at
+       most three (one carry-save layer and one add each)
+4      add both halves to the campaign's running Z, and the count of
+       zeros to V
+=====  ==================================================================
+
+After the campaign's last word, the totals are loaded into its result slot.
+Each result slot (``gtw_du_divider``) holds one campaign from its first read
+until its result record is loaded, or until it is dropped because V is m.
+The slot divides in place with a restoring divider of one subtraction and
+select per cycle. It starts from ``floor(A / 2^32)``, which is below Z
+unless E is 2^32 or more, and its first step compares Z with that value,
+which gives the saturated flag. The 32 steps give the quotient bits 31 to 0,
+and the next numerator bit is fetched a cycle ahead so that it stays off the
+subtraction. Slots are taken in campaign order and every division takes 32
+cycles, so results finish in campaign order. When the head result is
+formatted, its estimate is ``LC[V]`` from the generated table
+(``rtl/gtw_du_lc_table_pkg.sv``, written by ``dv/scripts/gen_du_lc_table.py``)
+if V is at least 1 and E is at most 5m/2, ``2^32 - 1`` if saturated, and E
+otherwise.
+
+There are ``RESULT_LAG + 1`` slots (9 at full size). With export on, the
+result of campaign ``c`` waits for the export of campaign ``c + 7``, and
+nine slots keep the walk at one read per cycle. Without export, the
+division alone needs six.
+
+Two counters follow the output: the next export record (campaign ``x`` and
+beat) and the next result (campaign ``y``). With export on, an export record
+of campaign ``x`` may be loaded while ``x`` is below ``y + RESULT_LAG``. The
+result of ``y`` may be loaded once every export record up to campaign
+``y + RESULT_LAG - 1``, or of the whole walk, has been loaded. The two
+conditions exclude each other, so exactly one record is next. With export
+off, results leave in campaign order as they finish. The window-end record
+follows the last result, and ``o_done`` rises in the cycle after it leaves
+the port.
+
+Synthesis of the estimator alone at the slow corner gives 3,351 flops: 1,638
+in the nine slots, 760 in the V and Z pipeline, 450 in the beat FIFO, 259 in
+the output register and the rest in control. With the output always ready, a
+flush with data takes 8,232 cycles with export on or off, a window without
+data 7 cycles, and a skip 4.
+
+Registers (``gtw_du_regs``)
+---------------------------
+
+The register block (``gtw_du_regs``) is the counter's AXI4-Lite slave. It
+is built like the heavy-hitter engine's block, with the counter's map. The
+type select and the export bit sit beside the window configuration as
+configuration registers, so they change only while the counter is disabled
+and idle and the register clear has finished. An enable is checked for the
+reasons of Gigha-TWA and then for a zero type select (reason 5). The checks
+are kept in registers two cycles behind the configuration, one wide add per
+stage. A CTRL write cannot execute sooner than three cycles after a
+configuration write, so the checks are always current.
+
+Window control runs the whole drain and keeps its own done flag. An accepted
+DRAIN write therefore gives exactly one cycle of ``o_drain_req``, and
+STATUS.DRAIN_DONE is ``i_drain_done``. Unlike the engine's block, this block
+never repeats the request.
+
+The 25 counters are 48 bits wide and add ``i_cnt_incr`` after one register
+stage. CLEAR_COUNT loads each counter with the increment it would have added
+in that cycle, so no event is lost. Reading a counter's low word latches its
+high word in a latch shared with CUR_START and EFF_WM. At full size the
+block has 1,873 flops.
