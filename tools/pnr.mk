@@ -19,6 +19,16 @@ PNR_HH_GATE_TB = dv/gate/gtw_hh_gate_tb.sv
 PNR_HH_VARS = PNR_DIR=$(PNR_HH_DIR) PNR_TOP=$(PNR_HH_TOP) PNR_FILE_LIST=$(PNR_HH_FILE_LIST) \
   PNR_CONFIG=$(PNR_HH_CONFIG) PNR_NICKNAME=$(PNR_HH_NICKNAME) PNR_GATE_TB=$(PNR_HH_GATE_TB)
 
+# So does the distinct-user counter
+PNR_DU_DIR = $(BUILD)/pnr_du
+PNR_DU_TOP = gtw_du_layout_top
+PNR_DU_FILE_LIST = layout/gtw_du_layout.f
+PNR_DU_CONFIG = layout/du_config.mk
+PNR_DU_NICKNAME = gtw_du
+PNR_DU_GATE_TB = dv/gate/gtw_du_gate_tb.sv
+PNR_DU_VARS = PNR_DIR=$(PNR_DU_DIR) PNR_TOP=$(PNR_DU_TOP) PNR_FILE_LIST=$(PNR_DU_FILE_LIST) \
+  PNR_CONFIG=$(PNR_DU_CONFIG) PNR_NICKNAME=$(PNR_DU_NICKNAME) PNR_GATE_TB=$(PNR_DU_GATE_TB)
+
 # Synthesis with the libraries and rules of synth.mk, keeping the stages for eqcheck
 PNR_SYNTH_DIR = $(PNR_DIR)/synth
 PNR_NETLIST = $(PNR_SYNTH_DIR)/$(PNR_TOP).v
