@@ -27,28 +27,49 @@ DU_LINT_WAIVERS := rtl/gtw_du_lint.vlt
 # The counter, like the engine, uses part of the shared package and leaves shared outputs open.
 DU_SLANG_WAIVERS := $(HH_SLANG_WAIVERS)
 
-# Steps of make ci, in order
-CI_STEPS := lint test elab mutants coverage formal
+# Steps of make ci: the quick ones in order, then the long ones side by side, each with its own log
+CI_STEPS := lint elab test
+CI_LONG_STEPS := mutants coverage formal
 
-.PHONY: all ci lint elab test mutants formal coverage synth synth-hh synth-du du-accuracy pnr pnr-hh \
+.PHONY: all ci lint elab test mutants formal coverage synth synth-hh synth-du du-accuracy pnr pnr-hh pnr-du \
   clean print-tools
 
 all: ci
 
-# Run every CI step in order, timing each and stopping at the first failure
-ci:
-	@total=0; \
+# Run every CI step, timing each and failing at the end if any step failed
+ci: | $(BUILD)
+	@total_start=$$(date +%s); \
 	for step in $(CI_STEPS); do \
 	  start=$$(date +%s); \
 	  echo "ci: $$step"; \
 	  $(MAKE) --no-print-directory $$step; status=$$?; \
-	  seconds=$$(($$(date +%s) - start)); total=$$((total + seconds)); \
+	  seconds=$$(($$(date +%s) - start)); \
 	  if [ $$status -ne 0 ]; then \
 	    echo "ci: $$step FAILED after $$seconds s"; exit 1; \
 	  fi; \
 	  echo "ci: $$step $$seconds s"; \
 	done; \
-	echo "ci: passed $(CI_STEPS) in $$total s"
+	for step in $(CI_LONG_STEPS); do \
+	  echo "ci: $$step started, log $(BUILD)/ci_$$step.log"; \
+	  ( start=$$(date +%s); \
+	    $(MAKE) --no-print-directory $$step > $(BUILD)/ci_$$step.log 2>&1; status=$$?; \
+	    echo "$$status $$(($$(date +%s) - start))" > $(BUILD)/ci_$$step.status ) & \
+	done; \
+	wait; \
+	failed=""; \
+	for step in $(CI_LONG_STEPS); do \
+	  echo "ci: output of $$step"; \
+	  cat $(BUILD)/ci_$$step.log; \
+	  read status seconds < $(BUILD)/ci_$$step.status || { status=1; seconds=0; }; \
+	  if [ "$$status" -ne 0 ]; then \
+	    echo "ci: $$step FAILED after $$seconds s"; failed="$$failed $$step"; \
+	  else \
+	    echo "ci: $$step $$seconds s"; \
+	  fi; \
+	done; \
+	total=$$(($$(date +%s) - total_start)); \
+	if [ -n "$$failed" ]; then echo "ci: FAILED:$$failed after $$total s"; exit 1; fi; \
+	echo "ci: passed $(CI_STEPS) $(CI_LONG_STEPS) in $$total s"
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -79,6 +100,9 @@ lint: | $(BUILD)
 	@echo "lint: distinct-user counter, formal size"
 	verilator --lint-only -Wall --top-module $(DU_FORMAL_TOP) $(DU_LINT_WAIVERS) -f $(DU_FORMAL_F)
 	slang --quiet -Weverything -Werror $(DU_SLANG_WAIVERS) --top $(DU_FORMAL_TOP) -f $(DU_FORMAL_F)
+	@echo "lint: distinct-user counter, layout size"
+	verilator --lint-only -Wall --top-module gtw_du_layout_top $(DU_LINT_WAIVERS) -f layout/gtw_du_layout.f
+	slang --quiet -Weverything -Werror $(DU_SLANG_WAIVERS) --top gtw_du_layout_top -f layout/gtw_du_layout.f
 	@echo "lint: distinct-user counter, generated constant table"
 	python3 dv/scripts/gen_du_lc_table.py --check
 
@@ -114,12 +138,13 @@ mutants: | $(BUILD)
 formal: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/formal formal/run_formal.sh
 
-# Measure line, branch and cover point coverage of each block's RTL over its tests. Both blocks
-# run before the step fails, so that one log shows the figures of both.
+# Measure line, branch and cover point coverage of each block's RTL over its tests. All three
+# blocks run before the step fails, so that one log shows the figures of each.
 coverage: | $(BUILD)
 	@status=0; \
 	BUILD_DIR=$(abspath $(BUILD))/coverage python3 dv/scripts/coverage.py --block gigha || status=1; \
 	BUILD_DIR=$(abspath $(BUILD))/coverage_hh python3 dv/scripts/coverage.py --block hh || status=1; \
+	BUILD_DIR=$(abspath $(BUILD))/coverage_du python3 dv/scripts/coverage.py --block du || status=1; \
 	exit $$status
 
 # Synthesize the full-size design and check the area and timing targets
@@ -147,6 +172,10 @@ pnr: | $(BUILD)
 # Lay out the reduced-size heavy-hitter engine and run the same checks
 pnr-hh: | $(BUILD)
 	$(MAKE) --no-print-directory pnr $(PNR_HH_VARS)
+
+# Lay out the reduced-size distinct-user counter and run the same checks
+pnr-du: | $(BUILD)
+	$(MAKE) --no-print-directory pnr $(PNR_DU_VARS)
 
 # Print the commands of the team tools that make ci calls
 print-tools:
