@@ -672,9 +672,13 @@ tests run as ``du:<test>`` on fixed seeds (``dv/du_top/tests.txt``).
 
 Because the registers are maxima, the model knows every register exactly at
 a hand-over except for the events that may be counted or dropped as late. An
-event is uncertain when it was accepted within the close latency (224 cycles)
+event is uncertain when it was accepted within the close latency (232 cycles)
 before the close of its window, not counting the cycles in which its port
-was held not ready. For each window and campaign the model keeps lower
+was held not ready. An event accepted before a drain write is sure when no
+watermark or future event allowed its window to close before the drain,
+because a drain judges the windows only once no record is left inside and,
+without source aging, nothing else moves the watermark once ingest has
+stopped. For each window and campaign the model keeps lower
 registers, from the sure events only, and upper registers, which also take
 the uncertain ones. It checks the following on every flush:
 
@@ -708,6 +712,41 @@ cycles that the bus monitor saw. The bench also checks TKEEP, TLAST and the
 stability of TDATA on the output, TVALID and TREADY during reset, and the
 fairness bounds at the lane queues (a spread of at most 4 records served and
 a head wait of at most 8 cycles).
+
+Every STATUS read during a run is kept with the cycles of its address and
+data handshakes and judged when the run ends, against the closes, hand-overs
+and window-end records seen by then. The value may come from any cycle
+from two cycles before the address handshake to one cycle after the data.
+The model checks these fields:
+
+* INIT_DONE is set, REFUSE is zero after the accepted enable, and the bits
+  above DATA are zero;
+* ENABLED follows the CTRL writes;
+* each parity reads draining from the close of its window to the hand-over,
+  flushing from the hand-over until the window-end record has left the
+  port, and open otherwise, never clearing;
+* FLUSHING is set from the hand-over of a flush or skip until its
+  window-end record has left the port;
+* DATA is set from the hand-over to the release of a window with a sure
+  event, and can be set only from the first event that may count in a
+  window to its release;
+* IDLE is clear while a parity is not open, a window surely holds data or a
+  record was accepted in the three cycles before, and set once every record
+  has settled with nothing under way and no close allowed but not taken;
+* DRAIN_DONE is clear from the enable until a drain, stays clear until
+  every window that the drain closed has been released, is set at most
+  100 cycles after the last flush under way at the drain has ended and
+  every record has settled, and stays set until the next enable or drain.
+
+The tests ``du:watermarks`` and ``du:review_*`` also read STATUS throughout,
+in the background or back to back.
+
+CTRL.CLEAR_COUNT in a run restarts the model's expected counters. The model
+takes the clear as exact, so a test clears only with no record on its way.
+``EVENTS_COUNTED`` must then equal the window-end events less those counted
+before the clear, and the counters line of the event file holds the values
+read just before the clear added to those at the end, so that the group-by
+sees the counts of the whole run.
 
 Each data test writes ``du_<test>.events`` into the output folder and then
 runs ``python3 dv/scripts/du_groupby.py`` on it, which decides the fate of
@@ -778,7 +817,8 @@ per line, with the cycle of the observation point in decimal:
        after the skip's change of window, cycle by cycle at a fixed phase of
        the watermark scan, counted in its own window or dropped and never
        counted later; then 16 skewed sources with one that stalls and idles
-       out, a force-close during a flush and a drain of two windows
+       out, a force-close during a flush and a drain of two windows, with
+       STATUS polled throughout
    * - ``du:mixed_checks``
      - An enable refused for ``TYPE_SEL`` zero, then ``TYPE_SEL`` 1, 2 and 3
        with every reject reason, version 1 events, campaigns of 1,024 and
@@ -796,3 +836,40 @@ per line, with the cycle of the observation point in decimal:
        a refused configuration write in the first cycle after reset, the
        counters and registers at their reset values, and an exact run after
        the register clear
+   * - ``du:review_skip_during_flush``
+     - Window 10 with data closes, and 100 cycles into its walk a watermark
+       passes windows 11 to 15. No hand-over may come during the walk,
+       window 11 must close only once the flush has finished, and while the
+       walk runs CUR_WINDOW reads 11 with parity 0 flushing. The window-end
+       records must be those of 10 and 11 and then cover 12 to 15 each
+       once, by a skip or by closes without data (the rules allow either,
+       and the test reports which it saw). The first round then counts
+       events of windows 16 and 17 in their own windows, and the second
+       sends events of window 11 and of window 12 (which wait for parity 0)
+       during the walk, each counted in its own window
+   * - ``du:review_drain_in_flight``
+     - Two events of the empty current window in one beat, ENABLE cleared
+       in the same cycle up to 11 cycles later and DRAIN written 4 to 15
+       cycles after the beat, while they are still in the user hash or
+       further on. The drain must close window 0 with both events, DRAIN_DONE
+       must not read set before that window-end record has left, and the
+       counter must end idle with STATUS reading INIT_DONE, IDLE and
+       DRAIN_DONE only
+   * - ``du:review_drain_next_only``
+     - A skip to window 7, data in window 8 only, then disable and drain,
+       with export off and on: window 7 closes with a window-end record
+       alone (no result or export record), then window 8 with its results,
+       and the counter ends idle
+   * - ``du:review_release_stall``
+     - The output takes the five results of window 0 and then holds TREADY
+       low for 3,000 cycles with the window-end record waiting. Parity 0
+       must read flushing, no event of window 2 may be counted, port 0
+       must be held and the flush must not end. Once the record leaves,
+       parity 0 must read open and the waiting events count in window 2.
+       The test reports the last read that showed the parity flushing and
+       the first that showed it open
+   * - ``du:review_clear_count``
+     - CTRL.CLEAR_COUNT with ENABLE after 1,200 settled events of window 0:
+       every counter reads zero at once, the window-end record of window 0
+       counts every event of the window, and the counters count only what
+       came after the clear

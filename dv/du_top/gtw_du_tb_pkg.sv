@@ -23,6 +23,12 @@ package gtw_du_tb_pkg;
   localparam longint unsigned DU_EMPTY_FLUSH_LIMIT = 32;
   localparam longint unsigned DU_FLUSH_MARGIN = 8_600;
   localparam longint unsigned HANDOVER_LATENCY = 100;
+  localparam longint unsigned DU_CLOSE_LATENCY = 232;
+  localparam longint unsigned DRAIN_DONE_LIMIT = 100;
+  localparam longint unsigned STATUS_LEAD = 2;
+  localparam longint unsigned STATUS_LAG = 1;
+  localparam longint unsigned IDLE_RECORD_CYCLES = 3;
+  localparam int unsigned STATUS_ERRORS_SHOWN = 10;
   localparam int unsigned HEAD_WAIT_TOTAL_LIMIT = HEAD_WAIT_LIMIT;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -43,6 +49,8 @@ package gtw_du_tb_pkg;
 
   localparam bit [31:0] STATUS_FLUSHING = 32'h800;
   localparam bit [31:0] STATUS_DATA = 32'h1000;
+  localparam bit [31:0] STATUS_DEFINED = 32'h1FFF;
+  localparam int unsigned STATUS_PARITY0_LSB = 4;
   localparam int unsigned REFUSE_TYPE_SEL = 5;
 
   // Counter indices
@@ -570,6 +578,30 @@ package gtw_du_tb_pkg;
     bit timed = 0;
   endclass
 
+  // A STATUS read, with the earliest and latest cycle its value can come from
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    bit [31:0] value;
+  } du_status_read_t;
+
+  // An accepted CTRL write
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    bit [31:0] data;
+  } du_ctrl_write_t;
+
+  // A window-end record as it left the port
+  typedef struct {
+    longint window;
+    bit skip;
+    longint unsigned covered;
+    longint unsigned results;
+    longint unsigned events;
+    longint unsigned cycle;
+  } du_end_t;
+
   // Expected record of a flush
   typedef struct {
     int unsigned kind;
@@ -646,6 +678,24 @@ package gtw_du_tb_pkg;
     longint unsigned results_of_window[longint];
     bit error_excluded[int unsigned];
     longint unsigned events_of_window[longint];
+    du_end_t ends[$];
+
+    // Drain and counter clear as software wrote them
+    longint unsigned drain_cycle = NEVER;
+    longint drain_hi = 0;
+    longint unsigned count_clear_cycle = NEVER;
+    longint unsigned cleared_counted_low;
+    longint unsigned cleared_counted_high;
+    du_counters_t counter_base;
+
+    // STATUS reads and what shapes them
+    du_status_read_t status_reads[$];
+    du_ctrl_write_t ctrl_writes[$];
+    longint unsigned beat_cycles[$];
+    longint unsigned first_maybe[longint];
+    bit refuse_unknown = 0;
+    int unsigned status_checked;
+    int unsigned status_errors;
 
     function new();
       cfg = new();
@@ -734,6 +784,20 @@ package gtw_du_tb_pkg;
       results_of_window.delete();
       error_excluded.delete();
       events_of_window.delete();
+      ends.delete();
+      drain_cycle = NEVER;
+      drain_hi = 0;
+      count_clear_cycle = NEVER;
+      cleared_counted_low = 0;
+      cleared_counted_high = 0;
+      foreach (counter_base[index]) counter_base[index] = 0;
+      status_reads.delete();
+      ctrl_writes.delete();
+      beat_cycles.delete();
+      first_maybe.delete();
+      refuse_unknown = 0;
+      status_checked = 0;
+      status_errors = 0;
       log_line($sformatf("run %0d %0d %0d %0d %0d", cfg.origin, cfg.window_len, cfg.lateness, cfg.type_sel,
                          cfg.export_on));
     endfunction
@@ -754,6 +818,7 @@ package gtw_du_tb_pkg;
     function void accept_beat(longint unsigned cycle, int unsigned port, bit [BEAT_W-1:0] data,
                               bit [KEEP_W-1:0] keep);
       if (!active) return;
+      if (keep != '0) beat_cycles.push_back(cycle);
       for (int unsigned half = 0; half < 2; half++) begin
         if (keep[RECORD_KEEP_W*half +: RECORD_KEEP_W] == '0) continue;
         log_line($sformatf("input %0d %0d %h %h", cycle, port, keep[RECORD_KEEP_W*half +: RECORD_KEEP_W],
@@ -832,7 +897,8 @@ package gtw_du_tb_pkg;
       longint window = item.window;
       longint unsigned accepted = item.cycle;
       longint unsigned closed = close_edge.exists(window) ? close_edge[window] : NEVER;
-      longint unsigned horizon = accepted + CLOSE_LATENCY;
+      longint unsigned horizon = accepted + DU_CLOSE_LATENCY;
+      bit before_clear = count_clear_cycle != NEVER && accepted < count_clear_cycle;
       longint cur_first = cur_at(accepted);
       longint cur_last;
       bit can_late;
@@ -846,21 +912,36 @@ package gtw_du_tb_pkg;
       cur_last = cur_at(horizon);
       if (cur_last < cur_first) cur_last = cur_first;
 
+      // The counters restart at a clear, so events accepted before it are left out of the late and early counts
       if (accepted >= closed || window < cur_first) begin
-        late_sure++;
+        if (!before_clear) late_sure++;
         return;
       end
       if (window >= cur_last + 3) begin
-        early_sure++;
+        if (!before_clear) early_sure++;
         return;
       end
       can_early = window >= cur_first + 3;
-      can_late = closed != NEVER && closed - accepted - stall_cycles(item.port, accepted, closed) <= CLOSE_LATENCY;
-      if (can_early) early_maybe++;
-      if (can_late) late_maybe++;
-      if (can_early || can_late) dropped_maybe++;
-      if (window >= cur_first + 2) future_maybe++;
+      can_late = closed != NEVER && closed - accepted - stall_cycles(item.port, accepted, closed) <= DU_CLOSE_LATENCY;
+
+      // A drain judges a window only once no record is left inside, so an event accepted before the drain
+      // write cannot turn late by a close that no watermark or future event allowed before it. Without
+      // source aging nothing else moves the watermark once ingest has stopped.
+      if (can_late && accepted < drain_cycle && closed >= drain_cycle && window + 1 > drain_hi &&
+          (cfg.idle_timeout == 0 || cfg.tick_period == 0))
+        can_late = 0;
+      if (!before_clear) begin
+        if (can_early) early_maybe++;
+        if (can_late) late_maybe++;
+        if (can_early || can_late) dropped_maybe++;
+        if (window >= cur_first + 2) future_maybe++;
+      end
       sure = !can_early && !can_late;
+      if (!first_maybe.exists(window) || accepted < first_maybe[window]) first_maybe[window] = accepted;
+      if (before_clear && now >= count_clear_cycle) begin
+        cleared_counted_high++;
+        if (sure) cleared_counted_low++;
+      end
 
       // Registers are maxima, so the order of the updates does not matter
       register_index = du_index_of(item.user);
@@ -975,6 +1056,8 @@ package gtw_du_tb_pkg;
 
     function void note_drain(longint unsigned cycle);
       draining = 1;
+      drain_cycle = cycle;
+      drain_hi = ingest.cur_hi;
       ingest.raise_hi(cur + 2, cycle);
     endfunction
 
@@ -1194,6 +1277,7 @@ package gtw_du_tb_pkg;
                            handover.window, handover.scan));
       handover.ended = 1;
       handover.end_cycle = cycle;
+      ends.push_back('{window, skip, covered, results, events, cycle});
 
       // Skip-ahead
       if (skip) begin
@@ -1252,6 +1336,247 @@ package gtw_du_tb_pkg;
       if (handover.done_cycle != NEVER) time_flush(handover);
     endfunction
 
+    // Control writes and STATUS reads of the run, the reads judged when the run ends
+    function void note_ctrl(longint unsigned accepted, longint unsigned answered, bit [31:0] data);
+      if (!active) return;
+      ctrl_writes.push_back('{accepted, answered, data});
+      if (data & CTRL_CLEAR_COUNT) clear_counts(accepted);
+    endfunction
+
+    function void note_refused_enable();
+      if (active) refuse_unknown = 1;
+    endfunction
+
+    function void note_status(longint unsigned accepted, longint unsigned answered, bit [31:0] value);
+      if (!active) return;
+      status_reads.push_back('{accepted - STATUS_LEAD, answered + STATUS_LAG, value});
+    endfunction
+
+    // Restart the expected counters. The model takes the clear as exact, so no record may be on its way.
+    function void clear_counts(longint unsigned cycle);
+      count_clear_cycle = cycle;
+      foreach (ingest.records_port[port]) ingest.records_port[port] = 0;
+      ingest.events_in = 0;
+      ingest.reject_version = 0;
+      ingest.reject_type = 0;
+      ingest.reject_reserved = 0;
+      ingest.reject_keep = 0;
+      ingest.wm_ignored = 0;
+      ingest.wm_regressed = 0;
+      ingest.wm_accepted = 0;
+      ingest.no_user = 0;
+      ingest.campaign_range = 0;
+      ingest.filtered = 0;
+      out_results = 0;
+      out_exports = 0;
+      out_saturated = 0;
+      out_window_ends = 0;
+      out_skips = 0;
+      out_events = 0;
+    endfunction
+
+    // Parity state in a cycle: draining from the close to the hand-over, flushing until the window-end record
+    // has left the port, open again from the next cycle
+    function int unsigned parity_state_at(int unsigned parity, longint unsigned cycle);
+      foreach (handovers[index]) begin
+        du_handover item = handovers[index];
+        longint unsigned closed;
+        if (!item.scan || int'(item.window % 2) != parity) continue;
+        closed = close_edge.exists(item.window) ? close_edge[item.window] + 1 : item.cycle;
+        if (cycle >= closed && cycle < item.cycle) return TABLE_STATE_DRAINING;
+        if (cycle >= item.cycle && cycle <= item.end_cycle) return TABLE_STATE_FLUSHING;
+      end
+      return TABLE_STATE_OPEN;
+    endfunction
+
+    function bit flushing_at(longint unsigned cycle);
+      foreach (handovers[index])
+        if (cycle >= handovers[index].cycle && cycle <= handovers[index].end_cycle) return 1;
+      return 0;
+    endfunction
+
+    // A parity surely holds data from its hand-over to its release when a sure event was counted in it
+    function bit data_must(longint unsigned cycle);
+      foreach (handovers[index]) begin
+        du_handover item = handovers[index];
+        if (item.scan && data_sure(item.window) && cycle >= item.cycle && cycle <= item.end_cycle) return 1;
+      end
+      return 0;
+    endfunction
+
+    // A parity can hold data from the first event that may count in its window until its release
+    function bit data_may(longint unsigned cycle, longint unsigned window_end[longint]);
+      foreach (first_maybe[window]) begin
+        longint unsigned last = window_end.exists(window) ? window_end[window] + 1 : NEVER;
+        if (cycle >= first_maybe[window] && cycle <= last) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Last accepted beat at or before a cycle, NEVER when none
+    function longint unsigned last_beat_before(longint unsigned cycle);
+      int low = 0;
+      int high = beat_cycles.size() - 1;
+      if (beat_cycles.size() == 0 || beat_cycles[0] > cycle) return NEVER;
+      while (low < high) begin
+        int middle = (low + high + 1) / 2;
+        if (beat_cycles[middle] <= cycle) low = middle;
+        else high = middle - 1;
+      end
+      return beat_cycles[low];
+    endfunction
+
+    // Cycles after which every accepted record has surely left the ports, the hash, the lanes and the banks
+    function bit records_settled(longint unsigned cycle);
+      longint unsigned last = last_beat_before(cycle);
+      if (last == NEVER) return 1;
+      return last + DU_CLOSE_LATENCY + HANDOVER_LATENCY + stall_cycles(0, last, cycle) + stall_cycles(1, last, cycle) < cycle;
+    endfunction
+
+    function bit idle_may(longint unsigned cycle);
+      longint unsigned last = last_beat_before(cycle - 1);
+      if (parity_state_at(0, cycle) != TABLE_STATE_OPEN || parity_state_at(1, cycle) != TABLE_STATE_OPEN) return 0;
+      if (data_must(cycle)) return 0;
+      return last == NEVER || last + IDLE_RECORD_CYCLES < cycle;
+    endfunction
+
+    // IDLE must be set with every record settled, no close allowed but not taken, and nothing under way nearby
+    function bit idle_must(longint unsigned cycle, longint unsigned window_end[longint]);
+      if (!records_settled(cycle) || cur_at(cycle) != ingest.hi_at(cycle)) return 0;
+      for (longint unsigned near = cycle - 4; near <= cycle + 4; near++)
+        if (parity_state_at(0, near) != TABLE_STATE_OPEN || parity_state_at(1, near) != TABLE_STATE_OPEN ||
+            flushing_at(near) || data_may(near, window_end))
+          return 0;
+      return 1;
+    endfunction
+
+    function bit [1:0] enabled_at(longint unsigned cycle);
+      bit value = 1;
+      foreach (ctrl_writes[index]) begin
+        if (cycle < ctrl_writes[index].first) break;
+        if (cycle <= ctrl_writes[index].last) return 2'b11;
+        value = ctrl_writes[index].data[0];
+      end
+      return value ? 2'b10 : 2'b01;
+    endfunction
+
+    // DRAIN_DONE: cleared by the enable of the run and by each drain, set once the drain's last release is past
+    function bit [1:0] drain_done_at(longint unsigned cycle, longint unsigned window_end[longint], output int clear_point);
+      bit [1:0] allowed = 2'b01;
+      bit enabled = 1;
+      clear_point = -1;
+      foreach (ctrl_writes[index]) begin
+        du_ctrl_write_t write = ctrl_writes[index];
+        bit clears = write.data[1] || (write.data[0] && !enabled);
+        enabled = write.data[0];
+        if (!clears) continue;
+        if (cycle < write.first) break;
+        clear_point = index;
+        if (cycle <= write.last) begin
+          allowed = 2'b11;
+        end else if (!write.data[1]) begin
+          allowed = 2'b01;
+        end else begin
+          // Low until the release of every window the drain closed; set at the latest a little after every
+          // flush under way at the drain has also ended and every record has settled
+          longint unsigned floor = write.last;
+          longint unsigned ceiling = write.last;
+          foreach (handovers[position]) begin
+            du_handover item = handovers[position];
+            if (item.end_cycle + 1 < write.first) continue;
+            if (item.end_cycle + 1 > ceiling) ceiling = item.end_cycle + 1;
+            if (item.scan && close_edge.exists(item.window) && close_edge[item.window] + 1 >= write.first &&
+                item.end_cycle + 1 > floor)
+              floor = item.end_cycle + 1;
+          end
+          if (cycle < floor) allowed = 2'b01;
+          else if (cycle >= ceiling + DRAIN_DONE_LIMIT && records_settled(cycle - DRAIN_DONE_LIMIT)) allowed = 2'b10;
+          else allowed = 2'b11;
+        end
+      end
+      return allowed;
+    endfunction
+
+    // Judge every STATUS read of the run against the model
+    function void check_status_reads();
+      longint unsigned window_end[longint];
+      int done_point = -2;
+      longint unsigned done_seen_last = 0;
+      foreach (handovers[index])
+        if (handovers[index].scan) window_end[handovers[index].window] = handovers[index].end_cycle;
+      foreach (status_reads[index]) begin
+        du_status_read_t read = status_reads[index];
+        bit [31:0] value = read.value;
+        bit [3:0] parity_allowed[2] = '{4'b0, 4'b0};
+        bit [1:0] flushing_allowed = 0;
+        bit [1:0] data_allowed = 0;
+        bit [1:0] idle_allowed = 0;
+        bit [1:0] enabled_allowed = 0;
+        bit [1:0] drain_allowed = 0;
+        int point_first = -1;
+        int point_last = -1;
+        string what = $sformatf("STATUS %h read in cycles %0d to %0d", value, read.first, read.last);
+        status_checked++;
+        // Only the value read needs to be found allowed, which saves the costly searches
+        for (longint unsigned cycle = read.first; cycle <= read.last; cycle++) begin
+          int point;
+          for (int unsigned parity = 0; parity < 2; parity++) parity_allowed[parity][parity_state_at(parity, cycle)] = 1;
+          flushing_allowed[flushing_at(cycle)] = 1;
+          if (value[12] && !data_allowed[1]) data_allowed[1] = data_may(cycle, window_end);
+          if (!value[12] && !data_allowed[0]) data_allowed[0] = !data_must(cycle);
+          if (value[2] && !idle_allowed[1]) idle_allowed[1] = idle_may(cycle);
+          if (!value[2] && !idle_allowed[0]) idle_allowed[0] = !idle_must(cycle, window_end);
+          enabled_allowed |= enabled_at(cycle);
+          drain_allowed |= drain_done_at(cycle, window_end, point);
+          if (cycle == read.first) point_first = point;
+          point_last = point;
+        end
+
+        // Fields the run fixes
+        if (!value[0]) status_error($sformatf("%s: INIT_DONE low during a run", what));
+        if (!refuse_unknown && value[10:8] != 0) status_error($sformatf("%s: REFUSE %0d after an accepted enable", what,
+                                                                        value[10:8]));
+        if ((value & ~STATUS_DEFINED) != 0) status_error($sformatf("%s: bits above DATA set", what));
+
+        // Fields that follow the windows, flushes and control writes
+        for (int unsigned parity = 0; parity < 2; parity++) begin
+          int unsigned state = value[STATUS_PARITY0_LSB + 2 * parity +: 2];
+          if (!parity_allowed[parity][state])
+            status_error($sformatf("%s: parity %0d reads state %0d, the model allows %b (bit per state)", what, parity,
+                                   state, parity_allowed[parity]));
+        end
+        if (!flushing_allowed[value[11]])
+          status_error($sformatf("%s: FLUSHING %0d, which the model rules out in those cycles", what, value[11]));
+        if (!data_allowed[value[12]])
+          status_error($sformatf("%s: DATA %0d, which the model rules out in those cycles", what, value[12]));
+        if (!idle_allowed[value[2]])
+          status_error($sformatf("%s: IDLE %0d, which the model rules out in those cycles", what, value[2]));
+        if (value[2] && (value[12] || value[7:4] != 0))
+          status_error($sformatf("%s: IDLE with a parity not open or holding data", what));
+        if (!enabled_allowed[value[1]])
+          status_error($sformatf("%s: ENABLED %0d, which the model rules out in those cycles", what, value[1]));
+        if (!drain_allowed[value[3]])
+          status_error($sformatf("%s: DRAIN_DONE %0d, which the model rules out in those cycles", what, value[3]));
+
+        // Once DRAIN_DONE has been read set, it stays set until the next enable or drain
+        if (point_first == point_last && point_first == done_point && read.first > done_seen_last && !value[3])
+          status_error($sformatf("%s: DRAIN_DONE fell after it was read set", what));
+        if (value[3] && point_first == point_last && point_first >= 0) begin
+          done_point = point_first;
+          done_seen_last = read.last;
+        end
+      end
+      if (status_errors > STATUS_ERRORS_SHOWN)
+        tb_error($sformatf("%0d STATUS errors in all, %0d shown", status_errors, STATUS_ERRORS_SHOWN));
+      $display("run %0d: %0d STATUS reads checked against the model, %0d errors", run_index, status_checked,
+               status_errors);
+    endfunction
+
+    function void status_error(string message);
+      status_errors++;
+      if (status_errors <= STATUS_ERRORS_SHOWN) tb_error(message);
+    endfunction
+
     // Drop the registers of a window whose records are checked
     function void release_window(longint window);
       for (int unsigned campaign = 0; campaign < DU_CAMPAIGNS; campaign++)
@@ -1300,7 +1625,10 @@ package gtw_du_tb_pkg;
       check_counter(counter, DU_CNT_WINDOW_END_RECORDS, out_window_ends);
       check_counter(counter, DU_CNT_WINDOWS_CLOSED, out_window_ends);
       check_counter(counter, DU_CNT_SKIP_AHEADS, out_skips);
-      check_counter(counter, DU_CNT_EVENTS_COUNTED, out_events);
+      if (counter[DU_CNT_EVENTS_COUNTED] + cleared_counted_low > out_events ||
+          counter[DU_CNT_EVENTS_COUNTED] + cleared_counted_high < out_events)
+        tb_error($sformatf("EVENTS_COUNTED reads %0d, the window-end records count %0d of which %0d to %0d came before the counter clear",
+                           counter[DU_CNT_EVENTS_COUNTED], out_events, cleared_counted_low, cleared_counted_high));
 
       // Late and early events within the close latency rule
       late_low = late_sure;
@@ -1335,6 +1663,10 @@ package gtw_du_tb_pkg;
                            counter[DU_CNT_EVENTS_IN], counter[DU_CNT_EVENTS_COUNTED], counter[DU_CNT_EVENTS_LATE],
                            counter[DU_CNT_EVENTS_EARLY]));
 
+      check_status_reads();
+
+      // The event file holds the counts of the whole run, so the values read before a counter clear are added
+      foreach (counter[index]) counter[index] += counter_base[index];
       log_line($sformatf("counters %s", counters_text(counter)));
       log_line("end");
       active = 0;

@@ -257,6 +257,7 @@ module tb_du_top;
   int unsigned sink_stall_cycles = 0;
   int unsigned sink_stall_left = 0;
   bit sink_hold = 0;
+  int sink_budget = -1;
   bit sink_fire = 0;
   longint unsigned last_output_cycle = 0;
   longint unsigned output_records = 0;
@@ -298,8 +299,8 @@ module tb_du_top;
       end
     end
 
-    // Drive the output sink
-    if (sink_hold) begin
+    // Drive the output sink, which takes at most sink_budget more records when that is not negative
+    if (sink_hold || sink_budget == 0) begin
       m_tready = 1'b0;
     end else if (sink_stall_left > 0) begin
       sink_stall_left--;
@@ -338,6 +339,7 @@ module tb_du_top;
     if (sink_fire) begin
       last_output_cycle = cycle + 1;
       output_records++;
+      if (sink_budget > 0) sink_budget--;
       if (m_tkeep !== '1) tb_error($sformatf("cycle %0d: output TKEEP is %h", cycle + 1, m_tkeep));
       if (m_tlast !== 1'b1) tb_error($sformatf("cycle %0d: output TLAST low", cycle + 1));
       model.observe_output(cycle + 1, m_tdata);
@@ -498,6 +500,14 @@ module tb_du_top;
     // when it inlines this task into a class method, so that concurrent callers would share one ticket
     while (write_served <= ticket) @(write_served);
     answer = write_answers.pop_front();
+
+    // Tell the model of control writes, and restart the back-pressure count with the counters
+    if (address == REG_CTRL && answer.response == RESP_OKAY) begin
+      model.note_ctrl(answer.accept_cycle, answer.done_cycle, data & {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}},
+                                                                       {8{strobe[0]}}});
+      if (strobe[0] && (data & CTRL_CLEAR_COUNT) != 0) foreach (backpressure_cycles[port]) backpressure_cycles[port] = 0;
+    end
+    if (address == REG_CTRL && answer.response != RESP_OKAY && strobe[0] && data[0]) model.note_refused_enable();
   endtask
 
   task automatic reg_read(input bit [ADDR_W-1:0] address, output bit [31:0] data, output bit [1:0] response);
@@ -509,6 +519,7 @@ module tb_du_top;
     answer = read_answers.pop_front();
     data = answer.data;
     response = answer.response;
+    if (address == REG_STATUS && response == RESP_OKAY) model.note_status(answer.accept_cycle, answer.done_cycle, data);
   endtask
 
   // Common steps live in a class so that the compiler keeps one copy of each instead of one per call
@@ -860,6 +871,19 @@ module tb_du_top;
   task automatic run_groupby();
     tb_steps::run_groupby();
   endtask
+
+  // STATUS poller, whose reads the model judges at the end of the run
+  bit status_poll_on = 0;
+  int unsigned status_poll_gap = 4;
+  longint unsigned status_polls = 0;
+
+  always begin : status_poller
+    bit [31:0] value;
+    wait (status_poll_on);
+    tb_steps::reg_read_ok(REG_STATUS, value);
+    status_polls++;
+    repeat (status_poll_gap) @(negedge clk);
+  end
 
   // Watchdog
   always @(posedge clk) begin

@@ -29,7 +29,7 @@ task automatic test_export_backpressure();
   run_traffic(script, 100_000);
   begin
     gtw_script_traffic closing = new();
-    repeat (CLOSE_LATENCY + 16) @(negedge clk);
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
     push_watermarks(closing, 0, 3, cfg.start_of(1) + cfg.lateness);
     run_traffic(closing, 5_000);
   end

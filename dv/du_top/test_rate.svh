@@ -28,6 +28,9 @@ class rate_steps;
     end
   endtask
 
+  // Largest queue peak over the runs of a test
+  static int unsigned queue_peak_all = 0;
+
   // One run of 200,000 events at line rate. Campaigns and users are uniform or Zipf.
   static task automatic run(string label, bit zipf_campaigns, bit zipf_users, bit export_on);
     du_config cfg = new();
@@ -76,6 +79,7 @@ class rate_steps;
     offered = valid_cycles[0] + valid_cycles[1];
     share = real'(backpressure) / real'(offered);
     check_queue_peak(name, peak_max);
+    if (peak_max > queue_peak_all) queue_peak_all = peak_max;
     finish_run(300_000);
 
     // Figures and checks of the run
@@ -107,6 +111,7 @@ task automatic test_line_rate_uniform();
   wait_init();
   rate_steps::run("line_rate_uniform", 0, 0, 0);
   rate_steps::run("line_rate_uniform", 0, 0, 1);
+  $display("MEASURED line_rate_uniform queue_peak=%0d depth=%0d", rate_steps::queue_peak_all, QUEUE_DEPTH);
   run_groupby();
 endtask
 
@@ -116,6 +121,7 @@ task automatic test_line_rate_zipf();
   wait_init();
   rate_steps::run("line_rate_zipf_campaigns", 1, 0, 0);
   rate_steps::run("line_rate_zipf_users", 1, 1, 1);
+  $display("MEASURED line_rate_zipf queue_peak=%0d depth=%0d", rate_steps::queue_peak_all, QUEUE_DEPTH);
   run_groupby();
 endtask
 

@@ -65,6 +65,7 @@ task automatic test_watermarks();
   bit [31:0] status;
   deadline = cycle + 800_000;
   wait_init();
+  status_poll_on = 1;
 
   // Stragglers in the cycles around the skip's watermark, one skip each
   cfg.window_len = 1_000;
@@ -124,7 +125,7 @@ task automatic test_watermarks();
     gtw_script_traffic during = new();
     bit [63:0] users[$];
     make_users(600, NUM_BANKS, users);
-    repeat (CLOSE_LATENCY + 16) @(negedge clk);
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
     push_watermarks(script, 0, 15, cfg.start_of(current + 1) + cfg.lateness);
     run_traffic(script, 5_000);
     wait_handover(current, 20_000);
@@ -134,7 +135,7 @@ task automatic test_watermarks();
     push_users(during, 11, users, cfg.start_of(current + 1), cfg.window_len);
     push_users(during, 12, users, cfg.start_of(current + 2), cfg.window_len);
     run_traffic(during, 10_000);
-    repeat (CLOSE_LATENCY + 16) @(negedge clk);
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
     during.push_lane(1, make_du_event(TYPE_CLICK, 3, 16'd13, users[0], cfg.start_of(current + 3) + 10));
     $display("watermarks: force-close of window %0d during the flush of window %0d", current + 1, current);
     run_traffic(during, 40_000);
@@ -147,5 +148,7 @@ task automatic test_watermarks();
            last_counters[DU_CNT_WINDOWS_CLOSED], last_counters[DU_CNT_EVENTS_LATE], last_counters[DU_CNT_WM_ACCEPTED],
            last_counters[DU_CNT_WM_REGRESSED], last_counters[DU_CNT_BACKPRESSURE_PORT0],
            last_counters[DU_CNT_BACKPRESSURE_PORT1]);
+  status_poll_on = 0;
+  $display("MEASURED watermarks status_reads=%0d", status_polls);
   run_groupby();
 endtask

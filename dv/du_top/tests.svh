@@ -34,7 +34,7 @@ class du_steps;
   static task automatic close_window(du_config cfg, longint window, int unsigned first_source,
                                      int unsigned last_source, longint unsigned limit = 30_000);
     gtw_script_traffic script = new();
-    repeat (CLOSE_LATENCY + 16) @(negedge clk);
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
     push_watermarks(script, first_source, last_source, cfg.start_of(window + 1) + cfg.lateness);
     run_traffic(script, 20_000);
     wait_window_end(window, limit);
@@ -124,6 +124,7 @@ endfunction
 `include "test_rate.svh"
 `include "test_windows.svh"
 `include "test_output.svh"
+`include "test_review.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -139,6 +140,11 @@ task automatic run_named_test(string name);
     "export_backpressure": test_export_backpressure();
     "flush_duration": test_flush_duration();
     "reset_traffic": test_reset_traffic();
+    "review_skip_during_flush": test_review_skip_during_flush();
+    "review_drain_in_flight": test_review_drain_in_flight();
+    "review_drain_next_only": test_review_drain_next_only();
+    "review_release_stall": test_review_release_stall();
+    "review_clear_count": test_review_clear_count();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
