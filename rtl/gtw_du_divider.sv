@@ -4,10 +4,11 @@ module gtw_du_divider
   import gtw_du_pkg::*;
   import gtw_du_lc_table_pkg::*;
 #(
-  parameter  int unsigned                V_W = DU_V_W,
-  parameter  logic        [DU_NUM_W-1:0] NUM = '0,
-  localparam int unsigned                Q_W = DU_ESTIMATE_W,
-  localparam int unsigned                R_W = DU_Z_W
+  parameter int unsigned             V_W = DU_V_W,
+  parameter int unsigned             NUM_W = DU_NUM_W,
+  parameter logic        [NUM_W-1:0] NUM = '0,
+  parameter int unsigned             Q_W = DU_ESTIMATE_W,
+  parameter int unsigned             R_W = DU_Z_W
 ) (
   input  logic           i_clk,
   input  logic           i_rst_n,

@@ -1,0 +1,3 @@
+formal/gtw_du_walk_props.sv
+formal/gtw_du_divider_props.sv
+formal/gtw_du_conservation_props.sv
