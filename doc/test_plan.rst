@@ -873,3 +873,92 @@ per line, with the cycle of the observation point in decimal:
        every counter reads zero at once, the window-end record of window 0
        counts every event of the window, and the counters count only what
        came after the clear
+
+Distinct-user counter proofs
+----------------------------
+
+Every proof runs in ``make formal`` at the formal size of the counter's
+specification (one port, two lanes, two banks, two campaigns of 16
+registers, four words per bank and parity). Each property is also written as
+concurrent SVA and bound into the counter's top-level tests
+(``formal/gtw_du_walk_props.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 28 18 20
+
+   * - Property
+     - Harness and size
+     - Task
+     - Method
+   * - Between a hand-over with data and its done pulse, the walk reads
+       every word of the flushed parity exactly once, clears each word once
+       and only after its read, and never reads or clears the other parity.
+       A flush without data or a skip reads and clears nothing.
+     - estimator at the formal size, banks answering every read in the
+       next cycle with any registers
+     - ``du_walk:prove``
+     - k-induction, depth 1
+   * - The quotient equals ``floor(A / Z)`` and the saturation flag is set
+       exactly when it reaches ``2^Q``, for every nonzero ``Z``, with ``V``
+       and ``Z`` returned as loaded
+     - divider with 16-bit ``A`` of ``0x1B05`` (8-bit quotient, 12-bit
+       ``Z``) and ``0xFFFF`` (16-bit ``Z``), and 20-bit ``A`` of ``0x16FC1``
+       (16-bit quotient)
+     - ``du_divider:exact``, ``du_divider:ones``, ``du_divider:long``
+     - k-induction, depth 1
+   * - The saturation flag of the full-size divider is set exactly when
+       ``Z x 2^32 <= A``
+     - divider at full size
+     - ``du_divider:full``
+     - k-induction, depth 1
+   * - Events and records are conserved at every boundary: port, user
+       hash, lanes, lane exit, queues, crossbar, register banks and
+       watermark FIFOs
+     - counter at the formal size
+     - ``du_conservation:prove``, ``du_conservation:marks``
+     - k-induction, depth 1
+   * - Records accepted equal rejected records, watermarks, records not
+       counted and events in, plus those in flight. Events in equal
+       counted, late and early events plus those in flight.
+     - counter at the formal size
+     - ``du_conservation:sums``, ``du_conservation:total``
+     - k-induction, depth 1
+   * - The window-end record of a flush carries the events counted into its
+       window, and that of a skip carries no events and no results. Nothing
+       is counted into a parity between its window-end record and its
+       release. A skip is handed over with no event of either parity in a
+       queue, the crossbar or a bank stage (DU1).
+     - counter at the formal size
+     - ``du_conservation:windows``
+     - k-induction, depth 1
+
+The walk harness tracks a read and a clear flag for every word from the
+hand-over, tied to the walk position and the pending clear so that one
+induction step suffices. The divider harness states the restoring-division
+invariant after ``s`` steps: the quotient bits so far times ``Z``, plus the
+remainder, equal the top ``s`` bits of ``A`` brought down onto ``A >> Q``,
+with the remainder below ``Z``. The reduced widths keep the multiplication
+small for the solver. At full size only the saturation step is proved, and
+the simulation twin checks the full-size quotient in every top-level test.
+
+The conservation sums are proved in steps, as for the engine.
+``du_conservation:prove`` and ``du_conservation:marks`` prove the boundary
+and part lemmas, ``du_conservation:sums`` assumes them in the same cycle and
+sums the queues and FIFOs, and ``du_conservation:total`` proves both totals
+over the whole counter. ``du_conservation:windows`` assumes these lemmas and
+proves the window-end rules with its own lemmas: a per-parity count of
+events reaching the banks, reset at the release, and ownership of the
+flushed parity.
+
+The cover tasks reach a full flush with export (``du_walk:cover``), a
+saturated and an unsaturated division (``du_divider:cover``), and counted,
+dropped, excluded and rejected events with a judged watermark
+(``du_conservation:cover``). A skip cancelled by a straggler was not reached
+by a cover task within three minutes at the formal size, so no formal task
+covers it. ``du:watermarks`` sweeps stragglers around a skip in simulation.
+Two faults were planted per harness on copies of the RTL (walk parity
+inverted, clear address a word ahead, a saturation compare off by one, the
+numerator bit one position off, the queue busy flag dropped from the skip
+check, filtered records dropped by the user hash), and each made its proof
+fail.
