@@ -79,7 +79,7 @@ run_block() {
 # Top-level tests
 run_block top dv/top rtl/gtw.f gtw_top "-f formal/gtw_props.f"
 run_block hh dv/hh_top rtl/gtw_hh.f gtw_hh_top "-f formal/gtw_hh_props.f"
-run_block du dv/du_top rtl/gtw_du.f gtw_du_top "-f formal/gtw_du_walk_props.f"
+run_block du dv/du_top rtl/gtw_du.f gtw_du_top "-f formal/gtw_du_walk_props.f -f formal/gtw_du_props.f"
 
 # Unit tests
 for dir in "$root"/dv/unit/*/; do

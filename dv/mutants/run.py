@@ -58,7 +58,8 @@ def test_command(test, file_list, outdir):
         return sim + ["-f", str(file_list), f"dv/unit/{name}/tb_{name}.sv", "--top", f"tb_{name}",
                       seed_option, "1"]
     if kind == "du":
-        return sim + ["-f", str(file_list), "-f", "formal/gtw_du_walk_props.f", "-f", "dv/du_top/tb.f",
+        return sim + ["-f", str(file_list), "-f", "formal/gtw_du_walk_props.f", "-f", "formal/gtw_du_props.f",
+                      "-f", "dv/du_top/tb.f",
                       "--top", "tb_du_top", seed_option,
                       top_seed(name, "du_top"), f"+TEST={name}", f"+OUTDIR={outdir}"]
     if kind == "hh":
