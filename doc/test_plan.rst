@@ -881,7 +881,7 @@ Every proof runs in ``make formal`` at the formal size of the counter's
 specification (one port, two lanes, two banks, two campaigns of 16
 registers, four words per bank and parity). Each property is also written as
 concurrent SVA and bound into the counter's top-level tests
-(``formal/gtw_du_walk_props.f``).
+(``formal/gtw_du_props.f`` and ``formal/gtw_du_walk_props.f``).
 
 .. list-table::
    :header-rows: 1
@@ -891,6 +891,30 @@ concurrent SVA and bound into the counter's top-level tests
      - Harness and size
      - Task
      - Method
+   * - Every register of both parities equals an abstract map through the
+       forwarding at every spacing. A walk read returns the map's word, an
+       update writes its word with the register raised to the larger of its
+       old value and the rank, and a walk clear writes zero.
+     - register bank at the formal size, any bank index
+     - ``du_register_bank:prove``
+     - k-induction, depth 1
+   * - The update path and the walk never use the RAM of one parity in the
+       same cycle, no update inside the bank is of a parity that the flush
+       owns, and the busy flags show every update inside. A parity is
+       released with every word clear, and its data flag and event count
+       follow the updates that reached the bank and clear only at the
+       release.
+     - register bank at the formal size under window control's hand-over
+       rule and the estimator's walk
+     - ``du_ownership:prove``
+     - k-induction, depth 1
+   * - No update reaches a bank or is written by one for a parity that the
+       flush owns, a flush starts only after three quiet cycles of its
+       parity, the walk reads and clears only the owned parity, and a
+       release finds every word of the parity clear in every bank
+     - counter at the formal size
+     - ``du_ownership:top``
+     - k-induction, depth 1
    * - Between a hand-over with data and its done pulse, the walk reads
        every word of the flushed parity exactly once, clears each word once
        and only after its read, and never reads or clears the other parity.
@@ -933,6 +957,38 @@ concurrent SVA and bound into the counter's top-level tests
      - ``du_conservation:windows``
      - k-induction, depth 1
 
+The register bank harness keeps a map of every register of both parities.
+An update is applied to the map when the crossbar hands it over, so it sees
+every earlier update however closely it follows, and a shadow of the three
+bank stages carries the map's word before and after each update. The
+harness checks the write port against the word after, each walk read
+against the map's word, and every RAM word against the map, where a word
+with an update still in flight must equal the word before the oldest of
+them. The update key is free within the update contract, so one induction
+step covers every register and every spacing. Window control enters only
+through its rules: both parities are owned until the clear after reset
+ends, at most one parity is handed over at a time and only while the bank
+shows it idle, and no update of an owned parity arrives. The ownership
+harness restricts the walk to that of the estimator, and the bank's data
+flags and event counts must equal the harness's own in every cycle. It also
+proves that a parity without data holds zeros, which allows the estimator
+to skip the walk. ``du_ownership:top`` starts the counter in reset with
+every input free, and uses the lemmas of Gigha-TWA's ownership proof for
+window control and the queues, with lemmas of its own for the estimator and
+the walk position.
+
+``du_register_bank:cover`` reaches two updates of one register one, two and
+three cycles apart, and walk reads and clears beside updates.
+``du_ownership:cover`` reaches releases after a walk and without one, and
+``du_ownership:cover_top`` a hand-over and a walk clear beside an update. A
+release at the top level was not reached within five minutes, so releases
+are covered on the bank. The planted faults of these harnesses (forwarding
+from stage 3 off, the log forward comparing only the address, the busy flag
+missing stage 3, a clear dropped beside a read, the data flag cleared by
+the other parity's release, the estimator deciding the walk from one bank,
+and window control taking a parity while an update arrives) each made their
+proof fail.
+
 The walk harness tracks a read and a clear flag for every word from the
 hand-over, tied to the walk position and the pending clear so that one
 induction step suffices. The divider harness states the restoring-division
@@ -962,3 +1018,116 @@ inverted, clear address a word ahead, a saturation compare off by one, the
 numerator bit one position off, the queue busy flag dropped from the skip
 check, filtered records dropped by the user hash), and each made its proof
 fail.
+
+Distinct-user counter cover points
+----------------------------------
+
+The events below are cover properties on the counter's units and its top
+level (``dv/du_top/gtw_du_cover.sv``). ``make coverage`` binds them into the
+counter's top-level build and its unit tests, adds up the hits of each over
+the counter's tests and fails if one of them is never hit. The simulator
+runs of ``make test`` do not bind them. The last column names the tests that
+hit each event most.
+
+The line and branch figures of the counter count only its own units
+(``rtl/gtw_du_*.sv``), because the units it shares with Gigha-TWA are
+measured there. Each line of ``dv/du_coverage_exclusions.txt`` removes one
+source line that no test can reach and gives the reason.
+
+The coverage run leaves out ``du:flush_duration`` and
+``du:line_rate_uniform``, two of its longest runs. Neither hits a line,
+branch or event that the other tests miss, and both still run whole in
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Event
+     - Tests that hit it
+   * - ``c_du_no_user``
+     - An impression or click of version 1 leaving the user hash with the
+       no-user exclusion
+     - ``unit:du_user_hash``, ``du:mixed_checks``
+   * - ``c_du_campaign_range``
+     - An event leaving the user hash with the campaign range exclusion
+     - ``unit:du_user_hash``, ``du:mixed_checks``
+   * - ``c_du_filtered``
+     - An event leaving the user hash with the type filter exclusion
+     - ``du:mixed_checks``, ``unit:du_user_hash``
+   * - ``c_du_word_spacing_1``
+     - An update of the RAM word written by the update one cycle before it
+       in the same bank, taken from the write stage into the maximum
+     - ``unit:du_register_bank``, ``du:user_patterns``,
+       ``du:linear_counting``
+   * - ``c_du_word_spacing_2``
+     - The same at two cycles, taken from the write stage in place of the
+       RAM data
+     - ``unit:du_register_bank``, ``du:user_patterns``,
+       ``du:linear_counting``
+   * - ``c_du_word_spacing_3``
+     - The same at three cycles, taken from the write log
+     - ``unit:du_register_bank``, ``du:user_patterns``,
+       ``du:linear_counting``
+   * - ``c_du_word_spacing_4``
+     - The same at four cycles, read from the RAM after its write
+     - ``unit:du_register_bank``, ``du:user_patterns``,
+       ``du:linear_counting``
+   * - ``c_du_walk_beside_update``
+     - A walk read of the flushed parity and an update of the other parity
+       in the same bank and cycle
+     - ``du:line_rate_zipf``, ``unit:du_register_bank``,
+       ``du:review_skip_during_flush``
+   * - ``c_du_access_in_clear``
+     - A register read or write answered while the banks clear their RAMs
+       after reset
+     - ``du:reset_traffic`` and every other top-level test
+   * - ``c_du_refuse_type_sel``
+     - An enable refused because ``TYPE_SEL`` is zero
+     - ``unit:du_regs``, ``du:mixed_checks``
+   * - ``c_du_skip_cancel``
+     - A skip-ahead cancelled at its check because an event reached a lane
+       queue or a bank during the search
+     - ``du:watermarks``
+   * - ``c_du_close_pending``
+     - A close of the current window due while the other parity drains or
+       flushes
+     - ``du:watermarks``, ``du:review_skip_during_flush``
+   * - ``c_du_next_waits``
+     - An event of window ``w+2`` held at the end of its lane because the
+       parity of window ``w`` is not yet released
+     - ``du:watermarks``, ``du:review_skip_during_flush``,
+       ``du:review_release_stall``
+   * - ``c_du_empty_flush``
+     - A flush hand-over of a parity without data
+     - ``unit:du_estimator``, ``du:watermarks``,
+       ``du:review_skip_during_flush``
+   * - ``c_du_skip_record``
+     - A window-end record with the skip flag on the output
+     - ``du:watermarks``, ``unit:du_estimator``,
+       ``du:review_skip_during_flush``
+   * - ``c_du_export_stall``
+     - Output TVALID held without TREADY on an export record that is
+       neither the first nor the last of its campaign
+     - ``du:export_backpressure``, ``unit:du_estimator``,
+       ``du:reset_traffic``
+   * - ``c_du_result_lag_wait``
+     - A divided result held at the head because the export records of the
+       campaign ``L - 1`` later have not all left
+     - ``du:watermarks``, ``du:export_backpressure``,
+       ``du:line_rate_zipf``
+   * - ``c_du_slots_full``
+     - Every result slot in use, nine at full size
+     - ``du:export_backpressure``, ``unit:du_estimator``, ``du:watermarks``
+   * - ``c_du_linear_counting``
+     - A result record with the linear counting flag on the output
+     - ``du:line_rate_zipf``, ``du:export_backpressure``,
+       ``unit:du_estimator``
+   * - ``c_du_saturated``
+     - A result record with the saturated flag on the output
+     - ``unit:du_estimator``, ``du:linear_counting``
+   * - ``c_du_no_zero_register``
+     - A result record with ``V = 0`` and an estimate above ``5m/2``
+     - ``unit:du_estimator``, ``du:line_rate_zipf``,
+       ``du:linear_counting``

@@ -34,10 +34,10 @@ module gtw_du_register_bank_cover #(
 
   localparam int unsigned SPACINGS = 4;
 
-  logic [SPACINGS-1:0]                 valid_r;
-  logic [SPACINGS-1:0]                 parity_r;
-  logic [SPACINGS-1:0][ADDR_W-1:0]     address_r;
-  logic [SPACINGS-1:0]                 same_word;
+  logic [SPACINGS-1:0]             valid_r;
+  logic [SPACINGS-1:0]             parity_r;
+  logic [SPACINGS-1:0][ADDR_W-1:0] address_r;
+  logic [SPACINGS-1:0]             same_word;
 
   // Keep the words of the last four updates
   always_ff @(posedge i_clk) begin
@@ -50,7 +50,10 @@ module gtw_du_register_bank_cover #(
 
   always_ff @(posedge i_clk) begin
     parity_r <= {parity_r[SPACINGS-2:0], i_upd_parity};
-    address_r <= {address_r[SPACINGS-2:0], i_upd_address};
+    address_r[0] <= i_upd_address;
+    for (int unsigned k = 1; k < SPACINGS; k++) begin
+      address_r[k] <= address_r[k-1];
+    end
   end
 
   // Match the new update against each of them
@@ -140,10 +143,10 @@ module gtw_du_estimator_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     result_beat && result.flags[DU_FLAG_SATURATED]);
 
-  // The estimate is E itself here, because V = 0 rules out linear counting
+  // V = 0 rules out linear counting, so the estimate is E or its saturated value
   c_du_no_zero_register :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_beat && (result.v == '0) && (32'(result.estimate) > LC_LIMIT));
+    result_beat && (result.v == '0) && (result.estimate > LC_LIMIT));
 
 endmodule
 
@@ -163,16 +166,16 @@ module gtw_du_top_cover
 #(
   parameter int unsigned NUM_LANES = 2 * NUM_PORTS_DEF
 ) (
-  input logic                                  i_clk,
-  input logic                                  i_rst_n,
-  input logic                                  i_freeze,
-  input bounds_t                               i_bounds,
-  input logic    [          1:0][         1:0] i_table_state,
-  input logic                                  i_close_cause,
-  input logic                                  i_skip_abandon,
-  input logic                                  i_init_done,
-  input logic                                  i_read_done,
-  input logic                                  i_write_done
+  input logic            i_clk,
+  input logic            i_rst_n,
+  input logic            i_freeze,
+  input logic            i_cur_parity,
+  input logic [1:0][1:0] i_table_state,
+  input logic            i_close_cause,
+  input logic            i_skip_abandon,
+  input logic            i_init_done,
+  input logic            i_read_done,
+  input logic            i_write_done
 );
 
   logic                 flush_running;
@@ -192,7 +195,7 @@ module gtw_du_top_cover
     for (int unsigned p = 0; p < 2; p++) begin
       flush_running |= (table_state_e'(i_table_state[p]) inside {TABLE_DRAINING, TABLE_FLUSHING});
     end
-    parity_flushed = (table_state_e'(i_table_state[!i_bounds.cur_index[0]])
+    parity_flushed = (table_state_e'(i_table_state[!i_cur_parity])
         inside {TABLE_DRAINING, TABLE_FLUSHING});
   end
 
@@ -260,7 +263,7 @@ bind gtw_du_top gtw_du_top_cover #(
   .i_clk         (i_clk),
   .i_rst_n       (i_rst_n),
   .i_freeze      (freeze),
-  .i_bounds      (bounds),
+  .i_cur_parity  (bounds.cur_index[0]),
   .i_table_state (table_state),
   .i_close_cause (u_window_ctrl.close_cause),
   .i_skip_abandon(u_window_ctrl.skip_abandon),

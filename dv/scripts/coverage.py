@@ -28,7 +28,8 @@ class Block:
     cover_source: str
     exclusions: str
     cover_section: str
-    engine_units: bool
+    unit_prefix: str = ""
+    counted_prefix: str = ""
     exclusions_required: bool = False
     all_builds_at_once: bool = False
     first_runs: tuple = ()
@@ -39,20 +40,33 @@ class Block:
 # the same bench stay as they are. The engine builds all of its benches at once and starts its
 # longest runs first. Its two line-rate tests take about as long as all of its other tests and
 # are not needed for its figures or cover points, so they are left out here as the test plan
-# explains. Both still run whole in make test.
+# explains. Both still run whole in make test. The counter's cover file, builds and run order
+# follow the engine's. It leaves out its flush duration test and its uniform line-rate test,
+# which hit no point that the others miss, and its figures count only its own units, those
+# named gtw_du_, because its shared units are measured with Gigha-TWA.
 BLOCKS = {
     "gigha": Block("rtl/gtw.f", "top", "tb_top", ["-f", "formal/gtw_props.f", "-f", "dv/top/tb.f"],
                    "dv/top/tests.txt", "dv/top/gtw_cover.sv", "dv/coverage_exclusions.txt",
-                   "Cover points", False),
+                   "Cover points"),
     "hh": Block("rtl/gtw_hh.f", "hh", "tb_hh_top",
                 ["-f", "formal/gtw_hh_props.f", "-f", "dv/hh_top/tb.f", "dv/hh_top/gtw_hh_cover.sv"],
                 "dv/hh_top/tests.txt", "dv/hh_top/gtw_hh_cover.sv", "dv/hh_coverage_exclusions.txt",
-                "Heavy-hitter engine cover points", True, exclusions_required=True,
+                "Heavy-hitter engine cover points", unit_prefix="hh_", exclusions_required=True,
                 all_builds_at_once=True,
                 first_runs=("hh_random_soak", "hh_short_panes", "hh_p_sweep", "unit_hh_sketch_bank",
                             "hh_threshold_change", "hh_output_backpressure", "hh_storm",
                             "hh_review_own_pane_admission", "hh_review_skip_slots"),
                 left_out=("line_rate_uniform", "line_rate_zipf")),
+    "du": Block("rtl/gtw_du.f", "du", "tb_du_top",
+                ["-f", "formal/gtw_du_walk_props.f", "-f", "formal/gtw_du_props.f", "-f", "dv/du_top/tb.f",
+                 "dv/du_top/gtw_du_cover.sv"],
+                "dv/du_top/tests.txt", "dv/du_top/gtw_du_cover.sv", "dv/du_coverage_exclusions.txt",
+                "Distinct-user counter cover points", unit_prefix="du_", counted_prefix="gtw_du_",
+                exclusions_required=True, all_builds_at_once=True,
+                first_runs=("du_line_rate_zipf", "du_watermarks", "du_export_backpressure",
+                            "du_reset_traffic", "du_mixed_checks", "du_review_drain_in_flight",
+                            "du_review_skip_during_flush", "unit_du_estimator", "unit_du_regs"),
+                left_out=("flush_duration", "line_rate_uniform")),
 }
 
 
@@ -61,9 +75,13 @@ class ReportError(Exception):
 
 
 def unit_benches(block):
-    """Return the block's unit benches; those of the heavy-hitter engine start with hh_."""
-    return sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/tb_*.sv")
-                  if path.parent.name.startswith("hh_") == block.engine_units)
+    """Return the block's unit benches: those named with its prefix, or for Gigha-TWA those
+    named with no other block's prefix."""
+    others = tuple(other.unit_prefix for other in BLOCKS.values() if other.unit_prefix)
+    names = sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/tb_*.sv"))
+    if block.unit_prefix:
+        return [name for name in names if name.startswith(block.unit_prefix)]
+    return [name for name in names if not name.startswith(others)]
 
 
 def top_tests(block):
@@ -81,12 +99,14 @@ def top_tests(block):
 
 
 def rtl_files(block):
-    """Return the names of the RTL files in the block's file list."""
+    """Return the names of the RTL files in the block's file list that its figures count."""
     names = []
     for line in (ROOT / block.file_list).read_text().splitlines():
         line = line.strip()
         if line and not line.startswith(("#", "//", "+", "-")):
-            names.append(pathlib.Path(line).name)
+            name = pathlib.Path(line).name
+            if name.startswith(block.counted_prefix):
+                names.append(name)
     return names
 
 
@@ -259,10 +279,12 @@ def branch_places(places):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--block", choices=sorted(BLOCKS), default="gigha",
-                        help="Gigha-TWA (gigha, the default) or the heavy-hitter engine (hh)")
+                        help="Gigha-TWA (gigha, the default), the heavy-hitter engine (hh) or the"
+                             " distinct-user counter (du)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", type=pathlib.Path, default=os.environ.get("BUILD_DIR"),
-                        help="work folder (default build/coverage, or build/coverage_hh for hh)")
+                        help="work folder (default build/coverage for gigha, build/coverage_<block>"
+                             " for the others)")
     parser.add_argument("--optimize", default="-O0",
                         help="C++ optimization of the testbench builds (default -O0)")
     args = parser.parse_args()
