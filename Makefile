@@ -133,6 +133,8 @@ mutants: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" python3 dv/mutants/run.py
 	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" \
 	  python3 dv/mutants/run.py --table dv/mutants/hh_mutants.tsv
+	BUILD_DIR=$(abspath $(BUILD))/mutants SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" SIM_ELAB="$(SIM_ELAB)" \
+	  python3 dv/mutants/run.py --table dv/mutants/du_mutants.tsv
 
 # Prove every formal property at the formal size
 formal: | $(BUILD)
