@@ -1131,3 +1131,18 @@ branch or event that the other tests miss, and both still run whole in
      - A result record with ``V = 0`` and an estimate above ``5m/2``
      - ``unit:du_estimator``, ``du:line_rate_zipf``,
        ``du:linear_counting``
+
+Distinct-user counter mutants
+-----------------------------
+
+``make mutants`` also runs the thirty deliberate faults of the counter's
+table (``dv/mutants/du_mutants.tsv``). They were drawn at random from its
+user hash, register bank, estimator, divider and registers, half of them in
+control logic. Each fault is applied to a copy of the RTL and run against
+the unit test of its unit. Twenty-seven are caught by their unit tests. The
+other three change the reset value of a stage tag in the estimator's summing
+pipeline. No port can show this, because every valid flag of the pipeline is
+low until the tags are rewritten, and a Yosys equivalence proof shows each
+one equal to the RTL at the estimator's ports (``dv/mutants/equiv/``). One
+drawn fault was on a parameter check and did not build, so it left the table
+and a new draw replaced it. No fault is waived.

@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import os
 import pathlib
 import re
 import subprocess
@@ -79,14 +80,17 @@ def candidates(units):
     for name in sorted(units):
         path = ROOT / "rtl" / name
         in_assertions = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, start=1):
             if "`ifndef SYNTHESIS" in text:
                 in_assertions = True
             if in_assertions:
                 if "`endif" in text:
                     in_assertions = False
                 continue
-            if SKIP.match(text) or "i_rst_n" in text or "begin : g_bad" in text:
+            # A parameter check guards an $error, and a fault in it does not build
+            guards_error = number < len(lines) and "$error" in lines[number]
+            if SKIP.match(text) or "i_rst_n" in text or guards_error:
                 continue
             if "<=" not in text and "=" not in text and "if (" not in text:
                 continue
@@ -99,7 +103,7 @@ def candidates(units):
 
 def shuffled(items, seed):
     """Shuffle items with shuf, fed from a fixed byte stream."""
-    source = ROOT / "build" / "mutants" / f"random_{seed}.bin"
+    source = pathlib.Path(os.environ.get("BUILD_DIR", ROOT / "build" / "mutants")) / f"random_{seed}.bin"
     source.parent.mkdir(parents=True, exist_ok=True)
     stream = b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096))
     source.write_bytes(stream)
@@ -144,7 +148,7 @@ def main():
     if table_path.exists():
         rows = [line.split("\t") for line in table_path.read_text().splitlines()
                 if line and not line.startswith("#") and not line.startswith("id\t")]
-    taken = {f"{row[2]}:{row[3]}" for row in rows}
+    taken = {f"{pathlib.Path(row[2]).name}:{row[3]}" for row in rows}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     pools = candidates(units)
