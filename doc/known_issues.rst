@@ -22,7 +22,7 @@ Missed targets and weaknesses
   machine. With other jobs keeping the load average near 45 on eight cores,
   it ran past the 900 s limit of ``make formal`` among four tasks at a time,
   and passed in 817 s when run alone.
-- The reduced-size layout synthesizes to 113,332 cells, above the 40,000 at
+- The reduced-size layout synthesizes to 113,855 cells, above the 40,000 at
   which a block is laid out unit by unit, because only the tables, ring and
   source table shrink with the parameters. It routes and meets timing whole
   (``make pnr``), but with little room: with the cells placed at a density
@@ -42,8 +42,8 @@ Heavy-hitter engine
 
 - Timing at full size rests on the synthesis estimate (``make synth-hh``),
   as for Gigha-TWA. Its setup slack of +302.2 ps meets the 300 ps target by
-  the smallest margin of any target of either block. The full-size engine is
-  not laid out.
+  the smallest margin of any target of the three blocks. The full-size
+  engine is not laid out.
 - A refusal of an update of pane ``q`` marks the reports of panes ``q`` to
   ``q+P`` incomplete, one report more than a refusal can affect (design
   review finding HD4). The rule is kept because it never leaves a report
@@ -64,6 +64,38 @@ Heavy-hitter engine
   ``hh:report_duration``. ``c_hh_evict_readmit`` is hit by ``hh:p_sweep``,
   ``hh:threshold_change`` and ``hh:topk_change``, not by the review test
   aimed at it, whose model checks pass.
+
+Distinct-user counter
+---------------------
+
+- Timing at full size rests on the synthesis estimate (``make synth-du``),
+  as for the other blocks. Its worst netlist endpoint before buffering is
+  -95.3 ps against the -100 ps target, the read address of a full-size bank
+  RAM, which drives all 64 macro rows. Registering that address would need
+  one more forwarding stage in the bank.
+- The user hash holds 160 flops per stage and 800 per lane, 3,200 in all,
+  above the plan's 2,000. The block's 25,641 flops are well within 45,000.
+- With the export bit set, every campaign of a window with data is exported,
+  7,168 export records per window, also for campaigns without events. The
+  walk cannot know that a campaign is empty before its last read, and the
+  export leaves as it is read.
+- No formal task reaches a skip cancelled by a straggler: at the formal size
+  the search had not got there after three minutes. ``du:watermarks`` sweeps
+  stragglers around a skip in simulation, and the conservation proof's
+  ``windows`` task proves that a skip is handed over with nothing of either
+  parity inside. A release at the top level is likewise covered only on the
+  bank (``du_ownership:cover``).
+- ``du_conservation:total`` is the slowest proof of the counter, about 200
+  to 320 s of wall time with four tasks at a time, inside the 900 s limit of
+  ``make formal``.
+- When a watermark passes several windows while a flush runs, a close that
+  became pending during the flush takes effect when it ends, ahead of a
+  skip. ``du:review_skip_during_flush`` therefore accepts either closes of
+  empty windows or one skip record, as long as every window is covered
+  exactly once.
+- The counter's line and branch figure counts its own units
+  (``rtl/gtw_du_*.sv``). The shared units it reuses are counted in
+  Gigha-TWA's and the engine's figures.
 
 Failing tests
 -------------
