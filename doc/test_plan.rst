@@ -789,6 +789,20 @@ per line, with the cycle of the observation point in decimal:
    * - ``du:basic``
      - Identification and size registers, then six campaigns of 1 to 3,000
        users in one window, with export off and on, each result exact
+   * - ``du:registers``
+     - Every register during the clear after reset, every word address
+       after it and the whole map after an enable, each read against a
+       model of the register section. Writes to every read-only and
+       unmapped address get SLVERR and change nothing. Every configuration
+       register takes all sixteen strobe patterns, and EXPORT written
+       without byte 0 keeps its value. The enable is refused for each
+       reason in turn while every later reason is also present, with
+       ``origin + 4 * length`` one past and then at the 48-bit limit.
+       Configuration writes and a drain with enable are refused while
+       enabled and while disabled with data. The high words of EFF_WM and
+       CUR_START read after their values cross a 2^32 boundary return the
+       latched word, and CLEAR_PEAK clears QUEUE_PEAK after a burst to one
+       bank whose peaks match the queues
    * - ``du:line_rate_uniform``
      - 200,000 events at line rate over nine windows with uniform campaigns
        and users, export off and on in two runs: no back-pressure, the
@@ -798,6 +812,12 @@ per line, with the cycle of the observation point in decimal:
      - The same with Zipf campaigns and uniform users (no back-pressure,
        export off), then Zipf campaigns and Zipf users over 65,536 users
        (back-pressure of at most 1%, export on)
+   * - ``du:line_rate_few_campaigns``
+     - 200,000 events at line rate over 16 uniform campaigns and six
+       windows of 18,000 ms, uniform users and export off, so that each
+       result counts about 2,000 users: no back-pressure, every result
+       exact, at least three quarters of them in the raw HyperLogLog
+       range, and the mean and RMS relative error of those estimates
    * - ``du:storm``
      - One user on all four lanes in random campaigns for 10,000 cycles,
        then 4,096 users of one bank for 10,000 cycles: fairness at every
@@ -818,7 +838,14 @@ per line, with the cycle of the observation point in decimal:
        the watermark scan, counted in its own window or dropped and never
        counted later; then 16 skewed sources with one that stalls and idles
        out, a force-close during a flush and a drain of two windows, with
-       STATUS polled throughout
+       STATUS polled throughout. During the flush of window ``w``, events of
+       ``w+1`` and then of ``w+2`` go to port 0, where those of ``w+2`` wait
+       for the release, and an event of ``w+3`` goes to port 1. The flush
+       must still run 248 cycles after that event is accepted, and
+       CUR_WINDOW must then still read ``w+1``. Window ``w+1`` must close
+       within two cycles of the flush done pulse, FORCE_CLOSES must read 1,
+       and each of windows ``w+1`` to ``w+3`` must count every event sent
+       for it
    * - ``du:mixed_checks``
      - An enable refused for ``TYPE_SEL`` zero, then ``TYPE_SEL`` 1, 2 and 3
        with every reject reason, version 1 events, campaigns of 1,024 and
@@ -1094,6 +1121,10 @@ branch or event that the other tests miss, and both still run whole in
      - A close of the current window due while the other parity drains or
        flushes
      - ``du:watermarks``, ``du:review_skip_during_flush``
+   * - ``c_du_force_in_flush``
+     - A force request for the current window at window control while the
+       other parity is flushing
+     - ``du:watermarks``
    * - ``c_du_next_waits``
      - An event of window ``w+2`` held at the end of its lane because the
        parity of window ``w`` is not yet released

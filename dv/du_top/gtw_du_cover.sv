@@ -166,20 +166,25 @@ module gtw_du_top_cover
 #(
   parameter int unsigned NUM_LANES = 2 * NUM_PORTS_DEF
 ) (
-  input logic            i_clk,
-  input logic            i_rst_n,
-  input logic            i_freeze,
-  input logic            i_cur_parity,
-  input logic [1:0][1:0] i_table_state,
-  input logic            i_close_cause,
-  input logic            i_skip_abandon,
-  input logic            i_init_done,
-  input logic            i_read_done,
-  input logic            i_write_done
+  input logic                                  i_clk,
+  input logic                                  i_rst_n,
+  input logic                                  i_freeze,
+  input logic                                  i_cur_parity,
+  input logic    [WINDOW_W-1:0]                i_cur_index,
+  input logic    [          1:0][         1:0] i_table_state,
+  input logic                                  i_close_cause,
+  input logic    [NUM_LANES-1:0]               i_force_req,
+  input logic    [NUM_LANES-1:0][WINDOW_W-1:0] i_force_window,
+  input logic                                  i_skip_abandon,
+  input logic                                  i_init_done,
+  input logic                                  i_read_done,
+  input logic                                  i_write_done
 );
 
   logic                 flush_running;
   logic                 parity_flushed;
+  logic                 parity_walked;
+  logic                 force_current;
   logic [NUM_LANES-1:0] next_event;
 
   // Find an event of the next window in the last stage of each lane. The stage is read by name
@@ -197,6 +202,15 @@ module gtw_du_top_cover
     end
     parity_flushed = (table_state_e'(i_table_state[!i_cur_parity])
         inside {TABLE_DRAINING, TABLE_FLUSHING});
+    parity_walked = table_state_e'(i_table_state[!i_cur_parity]) == TABLE_FLUSHING;
+  end
+
+  // Match a force request against the current window
+  always_comb begin
+    force_current = 1'b0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      force_current |= i_force_req[l] && (i_force_window[l] == i_cur_index);
+    end
   end
 
   c_du_skip_cancel :
@@ -204,6 +218,9 @@ module gtw_du_top_cover
 
   c_du_close_pending :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_close_cause && flush_running);
+
+  c_du_force_in_flush :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) force_current && parity_walked);
 
   c_du_next_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -264,8 +281,11 @@ bind gtw_du_top gtw_du_top_cover #(
   .i_rst_n       (i_rst_n),
   .i_freeze      (freeze),
   .i_cur_parity  (bounds.cur_index[0]),
+  .i_cur_index   (bounds.cur_index),
   .i_table_state (table_state),
   .i_close_cause (u_window_ctrl.close_cause),
+  .i_force_req   (u_window_ctrl.i_force_req),
+  .i_force_window(u_window_ctrl.i_force_window),
   .i_skip_abandon(u_window_ctrl.skip_abandon),
   .i_init_done   (init_done),
   .i_read_done   (o_s_axil_rvalid && i_s_axil_rready),

@@ -675,6 +675,9 @@ package gtw_du_tb_pkg;
     real error_sum;
     real error_square_sum;
     longint unsigned error_count;
+    real raw_error_sum;
+    real raw_error_square_sum;
+    longint unsigned raw_error_count;
     longint unsigned results_of_window[longint];
     bit error_excluded[int unsigned];
     longint unsigned events_of_window[longint];
@@ -781,6 +784,9 @@ package gtw_du_tb_pkg;
       error_sum = 0.0;
       error_square_sum = 0.0;
       error_count = 0;
+      raw_error_sum = 0.0;
+      raw_error_square_sum = 0.0;
+      raw_error_count = 0;
       results_of_window.delete();
       error_excluded.delete();
       events_of_window.delete();
@@ -1226,6 +1232,13 @@ package gtw_du_tb_pkg;
           error_sum += error;
           error_square_sum += error * error;
           error_count++;
+
+          // Estimates of the raw HyperLogLog range, neither linear counting nor saturated
+          if (flags == 0) begin
+            raw_error_sum += error;
+            raw_error_square_sum += error * error;
+            raw_error_count++;
+          end
         end
       end else begin
         bounded_records++;
@@ -1682,6 +1695,231 @@ package gtw_du_tb_pkg;
     static function void check_counter(du_counters_t counter, int unsigned index, longint unsigned expected);
       if (counter[index] != expected)
         tb_error($sformatf("counter %s reads %0d, expected %0d", du_counter_name(index), counter[index], expected));
+    endfunction
+  endclass
+
+  // Register map of the counter as software sees it
+  class du_reg_model;
+    bit [31:0] config_value[bit [11:0]];
+    bit enabled;
+    bit init_done;
+    bit drain_done;
+    int unsigned refuse;
+
+    // State that follows the windows and the traffic, set from what the test did
+    bit holds_data;
+    longint unsigned cur_window;
+    longint unsigned cur_start;
+    longint unsigned eff_wm;
+    bit [63:0] active;
+    bit [31:0] queue_peak[NUM_LANES];
+    longint unsigned counters[DU_NUM_COUNTERS];
+
+    // One high-word latch serves every 48-bit value
+    bit [15:0] latched_high;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      config_value.delete();
+      config_value[REG_WINDOW_LEN_LO] = 0;
+      config_value[REG_WINDOW_LEN_HI] = 0;
+      config_value[REG_ORIGIN_LO] = 0;
+      config_value[REG_ORIGIN_HI] = 0;
+      config_value[REG_LATENESS_LO] = 0;
+      config_value[REG_LATENESS_HI] = 0;
+      config_value[REG_TICK_PERIOD] = 32'h1000;
+      config_value[REG_IDLE_TIMEOUT] = 32'h100;
+      config_value[REG_SOURCE_ENABLE_0] = '1;
+      config_value[REG_SOURCE_ENABLE_1] = '1;
+      config_value[REG_TYPE_SEL] = 3;
+      config_value[REG_EXPORT] = 0;
+      enabled = 0;
+      init_done = 0;
+      drain_done = 0;
+      refuse = REFUSE_NONE;
+      holds_data = 0;
+      cur_window = 0;
+      cur_start = 0;
+      eff_wm = 0;
+      active = '1;
+      foreach (queue_peak[lane]) queue_peak[lane] = 0;
+      foreach (counters[index]) counters[index] = 0;
+      latched_high = 0;
+    endfunction
+
+    // Address classes
+    static function bit is_config(bit [11:0] address);
+      return address >= REG_WINDOW_LEN_LO && address <= REG_EXPORT;
+    endfunction
+
+    static function bit is_read_only(bit [11:0] address);
+      if (address inside {REG_ID, REG_VERSION, REG_PARAMS, REG_PARAMS_1, REG_STATUS, REG_SOURCE_ACTIVE_0,
+                          REG_SOURCE_ACTIVE_1})
+        return 1;
+      if (address >= REG_CUR_WINDOW && address <= REG_EFF_WM_HI) return 1;
+      if (address >= REG_QUEUE_PEAK && address < REG_QUEUE_PEAK + 4 * NUM_LANES) return 1;
+      return address >= REG_COUNTER && address < REG_COUNTER + 8 * DU_NUM_COUNTERS;
+    endfunction
+
+    static function bit is_mapped(bit [11:0] address);
+      address[1:0] = 0;
+      return address == REG_CTRL || is_config(address) || is_read_only(address);
+    endfunction
+
+    // Bits of a configuration register that hold a value
+    static function bit [31:0] field_mask(bit [11:0] address);
+      case (address)
+        REG_WINDOW_LEN_HI, REG_ORIGIN_HI, REG_LATENESS_HI, REG_TICK_PERIOD: return 32'h0000_FFFF;
+        REG_IDLE_TIMEOUT: return 32'h0000_0FFF;
+        REG_TYPE_SEL: return 32'h3;
+        REG_EXPORT: return 32'h1;
+        default: return '1;
+      endcase
+    endfunction
+
+    function longint unsigned wide_config(bit [11:0] low_address);
+      return {config_value[low_address + 4][15:0], config_value[low_address]};
+    endfunction
+
+    function bit [63:0] source_enable();
+      return {config_value[REG_SOURCE_ENABLE_1], config_value[REG_SOURCE_ENABLE_0]};
+    endfunction
+
+    function bit idle();
+      return init_done && !holds_data;
+    endfunction
+
+    // First reason in the order of the STATUS.REFUSE table
+    function int unsigned refuse_reason();
+      longint unsigned length = wide_config(REG_WINDOW_LEN_LO);
+      longint unsigned origin = wide_config(REG_ORIGIN_LO);
+      longint unsigned lateness = wide_config(REG_LATENESS_LO);
+      if (length == 0) return REFUSE_LENGTH_ZERO;
+      if (lateness >= length) return REFUSE_LATENESS;
+      if (source_enable() == 0) return REFUSE_NO_SOURCE;
+      if (origin + 4 * length > MAX48) return REFUSE_OVERFLOW;
+      if (config_value[REG_TYPE_SEL][1:0] == 0) return REFUSE_TYPE_SEL;
+      return REFUSE_NONE;
+    endfunction
+
+    function bit [31:0] status();
+      bit [31:0] value = 0;
+      value[0] = init_done;
+      value[1] = enabled;
+      value[2] = idle();
+      value[3] = drain_done;
+      if (!init_done) value[7:4] = 4'hF;
+      value[10:8] = 3'(refuse);
+      value[12] = holds_data;
+      return value;
+    endfunction
+
+    // Response to a write, and its effect
+    function bit [1:0] write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe);
+      bit [31:0] byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+      address[1:0] = 0;
+      if (address == REG_CTRL) return write_ctrl(data, strobe[0]);
+      if (!is_config(address)) return RESP_SLVERR;
+      if (enabled || !idle()) return RESP_SLVERR;
+      config_value[address] = ((config_value[address] & ~byte_mask) | (data & byte_mask)) & field_mask(address);
+      return RESP_OKAY;
+    endfunction
+
+    function bit [1:0] write_ctrl(bit [31:0] data, bit low_byte);
+      bit enable = low_byte ? data[0] : enabled;
+      bit drain = low_byte && (data & CTRL_DRAIN) != 0;
+      if (drain && (enabled || enable)) return RESP_SLVERR;
+      if (enable && !enabled) begin
+        int unsigned reason = refuse_reason();
+        if (reason != REFUSE_NONE) begin
+          refuse = reason;
+          return RESP_SLVERR;
+        end
+        refuse = REFUSE_NONE;
+        drain_done = 0;
+
+        // An enable from idle starts at window 0 with every enabled source active at watermark zero
+        if (idle()) begin
+          cur_window = 0;
+          cur_start = wide_config(REG_ORIGIN_LO);
+          eff_wm = 0;
+          active = '1;
+        end
+      end
+      enabled = enable;
+      if (low_byte && (data & CTRL_CLEAR_COUNT) != 0) foreach (counters[index]) counters[index] = 0;
+      if (low_byte && (data & CTRL_CLEAR_PEAK) != 0) foreach (queue_peak[lane]) queue_peak[lane] = 0;
+      if (drain) drain_done = 0;
+      return RESP_OKAY;
+    endfunction
+
+    // Response and data of a read. Reading a low word latches its high word.
+    function bit [1:0] read(bit [11:0] address, output bit [31:0] data);
+      data = 0;
+      address[1:0] = 0;
+      if (is_config(address)) begin
+        data = config_value[address];
+        return RESP_OKAY;
+      end
+      if (address >= REG_QUEUE_PEAK && address < REG_QUEUE_PEAK + 4 * NUM_LANES) begin
+        data = queue_peak[(address - REG_QUEUE_PEAK) / 4];
+        return RESP_OKAY;
+      end
+      if (address >= REG_COUNTER && address < REG_COUNTER + 8 * DU_NUM_COUNTERS) begin
+        longint unsigned value = counters[(address - REG_COUNTER) / 8];
+        if (address[2] == 0) begin
+          data = value[31:0];
+          latched_high = value[47:32];
+        end else begin
+          data = 32'(latched_high);
+        end
+        return RESP_OKAY;
+      end
+      case (address)
+        REG_ID: data = DU_ID_VALUE;
+        REG_VERSION: data = DU_VERSION_VALUE;
+        REG_PARAMS: data = DU_PARAMS_VALUE;
+        REG_PARAMS_1: data = DU_PARAMS_1_VALUE;
+        REG_CTRL: data = 32'(enabled);
+        REG_STATUS: data = status();
+        REG_CUR_WINDOW: data = cur_window[31:0];
+        REG_CUR_START_LO: begin
+          data = cur_start[31:0];
+          latched_high = cur_start[47:32];
+        end
+        REG_EFF_WM_LO: begin
+          data = eff_wm[31:0];
+          latched_high = eff_wm[47:32];
+        end
+        REG_CUR_START_HI, REG_EFF_WM_HI: data = 32'(latched_high);
+        REG_SOURCE_ACTIVE_0: data = config_value[REG_SOURCE_ENABLE_0] & active[31:0];
+        REG_SOURCE_ACTIVE_1: data = config_value[REG_SOURCE_ENABLE_1] & active[63:32];
+        default: return RESP_SLVERR;
+      endcase
+      return RESP_OKAY;
+    endfunction
+
+    // The writes of a run start as the testbench makes them: configuration, both clears, then the enable
+    function void start_run(du_config cfg);
+      bit [1:0] response = RESP_OKAY;
+      response |= write(REG_WINDOW_LEN_LO, cfg.window_len[31:0], 4'hF);
+      response |= write(REG_WINDOW_LEN_HI, 32'(cfg.window_len[47:32]), 4'hF);
+      response |= write(REG_ORIGIN_LO, cfg.origin[31:0], 4'hF);
+      response |= write(REG_ORIGIN_HI, 32'(cfg.origin[47:32]), 4'hF);
+      response |= write(REG_LATENESS_LO, cfg.lateness[31:0], 4'hF);
+      response |= write(REG_LATENESS_HI, 32'(cfg.lateness[47:32]), 4'hF);
+      response |= write(REG_TICK_PERIOD, cfg.tick_period, 4'hF);
+      response |= write(REG_IDLE_TIMEOUT, cfg.idle_timeout, 4'hF);
+      response |= write(REG_SOURCE_ENABLE_0, cfg.source_enable[31:0], 4'hF);
+      response |= write(REG_SOURCE_ENABLE_1, cfg.source_enable[63:32], 4'hF);
+      response |= write(REG_TYPE_SEL, cfg.type_sel, 4'hF);
+      response |= write(REG_EXPORT, 32'(cfg.export_on), 4'hF);
+      response |= write(REG_CTRL, CTRL_CLEAR_COUNT | CTRL_CLEAR_PEAK, 4'hF);
+      response |= write(REG_CTRL, CTRL_ENABLE, 4'hF);
+      if (response != RESP_OKAY) tb_error("the register model refuses the start of a run");
     endfunction
   endclass
 

@@ -6,6 +6,10 @@ localparam longint unsigned RATE_LATENESS = 500;
 localparam longint unsigned RATE_JITTER = 100;
 localparam longint unsigned RATE_WM_INTERVAL = 512;
 localparam int unsigned RATE_ZIPF_USERS = 65_536;
+localparam int unsigned RATE_MIN_WINDOWS = 8;
+localparam int unsigned FEW_CAMPAIGNS = 16;
+localparam longint unsigned FEW_WINDOW_LEN = 18_000;
+localparam int unsigned FEW_MIN_WINDOWS = 6;
 localparam longint unsigned STORM_HOT_CYCLES = 10_000;
 localparam longint unsigned STORM_BANK_CYCLES = 10_000;
 localparam int unsigned STORM_BANK_USERS = 4_096;
@@ -31,8 +35,11 @@ class rate_steps;
   // Largest queue peak over the runs of a test
   static int unsigned queue_peak_all = 0;
 
-  // One run of 200,000 events at line rate. Campaigns and users are uniform or Zipf.
-  static task automatic run(string label, bit zipf_campaigns, bit zipf_users, bit export_on);
+  // One run of 200,000 events at line rate. Campaigns and users are uniform or Zipf, over all campaigns or the
+  // first few of a shuffled list.
+  static task automatic run(string label, bit zipf_campaigns, bit zipf_users, bit export_on,
+                            int unsigned campaigns = DU_CAMPAIGNS, longint unsigned window_len = RATE_WINDOW_LEN,
+                            int unsigned min_windows = RATE_MIN_WINDOWS);
     du_config cfg = new();
     du_stream_traffic stream = new();
     longint unsigned start;
@@ -42,20 +49,21 @@ class rate_steps;
     real share;
     string name = $sformatf("%s_export%0d", label, export_on);
     cfg.origin = 1_000_000;
-    cfg.window_len = RATE_WINDOW_LEN;
+    cfg.window_len = window_len;
     cfg.lateness = RATE_LATENESS;
     cfg.idle_timeout = 0;
     cfg.export_on = export_on;
 
     // Watermarks trail the stream by the jitter and one interval at most, so a window closes within
     // that much of its lateness. The rest of the window must hold the flush and the close latency.
-    if (RATE_WINDOW_LEN - RATE_LATENESS - RATE_JITTER - RATE_WM_INTERVAL < DU_FLUSH_MARGIN)
-      tb_error($sformatf("%s: windows of %0d ms are too short for the flush", name, RATE_WINDOW_LEN));
+    if (window_len - RATE_LATENESS - RATE_JITTER - RATE_WM_INTERVAL < DU_FLUSH_MARGIN)
+      tb_error($sformatf("%s: windows of %0d ms are too short for the flush", name, window_len));
 
     // Bernoulli beats at 0.5 per port, 1 ms of event time per cycle, watermarks from 64 sources
     for (int unsigned campaign = 0; campaign < DU_CAMPAIGNS; campaign++) stream.campaigns.push_back(16'(campaign));
     stream.campaigns.shuffle();
-    if (zipf_campaigns) stream.campaign_zipf = new(DU_CAMPAIGNS, 1.0);
+    while (stream.campaigns.size() > campaigns) void'(stream.campaigns.pop_back());
+    if (zipf_campaigns) stream.campaign_zipf = new(campaigns, 1.0);
     if (zipf_users) begin
       make_users(RATE_ZIPF_USERS, NUM_BANKS, stream.users);
       stream.user_zipf = new(RATE_ZIPF_USERS, 1.0);
@@ -68,8 +76,8 @@ class rate_steps;
     stream.jitter = RATE_JITTER;
     stream.start_watermarks(NUM_SOURCES, RATE_WM_INTERVAL, cycle + 1);
     source_probability = '{0.5, 0.5};
-    $display("%s: %0d events, %s campaigns, %s users, export %0d", name, RATE_EVENTS,
-             zipf_campaigns ? "Zipf" : "uniform", zipf_users ? "Zipf" : "uniform", export_on);
+    $display("%s: %0d events, %0d %s campaigns, %s users, windows of %0d ms, export %0d", name, RATE_EVENTS,
+             campaigns, zipf_campaigns ? "Zipf" : "uniform", zipf_users ? "Zipf" : "uniform", window_len, export_on);
     start = cycle;
     fairness_clear();
     fairness_on = 1;
@@ -89,9 +97,9 @@ class rate_steps;
              last_counters[DU_CNT_EVENTS_LATE], last_counters[DU_CNT_EVENTS_EARLY]);
     print_measured(name);
     expect_counter(DU_CNT_EVENTS_IN, RATE_EVENTS);
-    if (last_counters[DU_CNT_WINDOW_END_RECORDS] < 8)
-      tb_error($sformatf("%s: %0d window-end records, the traffic spans at least 8 windows", name,
-                         last_counters[DU_CNT_WINDOW_END_RECORDS]));
+    if (last_counters[DU_CNT_WINDOW_END_RECORDS] < min_windows)
+      tb_error($sformatf("%s: %0d window-end records, the traffic spans at least %0d windows", name,
+                         last_counters[DU_CNT_WINDOW_END_RECORDS], min_windows));
     if (model.flushes_held != 0)
       tb_error($sformatf("%s: %0d flushes saw the output held, which is always ready here", name,
                          model.flushes_held));
@@ -112,6 +120,29 @@ task automatic test_line_rate_uniform();
   rate_steps::run("line_rate_uniform", 0, 0, 0);
   rate_steps::run("line_rate_uniform", 0, 0, 1);
   $display("MEASURED line_rate_uniform queue_peak=%0d depth=%0d", rate_steps::queue_peak_all, QUEUE_DEPTH);
+  run_groupby();
+endtask
+
+// Sixteen uniform campaigns over six windows, so that every estimate has a few thousand users
+task automatic test_line_rate_few_campaigns();
+  string name = "line_rate_few_campaigns_export0";
+  real raw_mean;
+  real raw_rms;
+  real raw_share;
+  deadline = cycle + 1_000_000;
+  wait_init();
+  rate_steps::run("line_rate_few_campaigns", 0, 0, 0, FEW_CAMPAIGNS, FEW_WINDOW_LEN, FEW_MIN_WINDOWS);
+  expect_exact(name, last_counters[DU_CNT_RESULT_RECORDS]);
+
+  // Relative error of the estimates in the raw HyperLogLog range against the true distinct counts
+  raw_mean = (model.raw_error_count == 0) ? 0.0 : model.raw_error_sum / real'(model.raw_error_count);
+  raw_rms = (model.raw_error_count == 0) ? 0.0 : $sqrt(model.raw_error_square_sum / real'(model.raw_error_count));
+  raw_share = real'(model.raw_error_count) / real'(last_counters[DU_CNT_RESULT_RECORDS]);
+  $display("MEASURED %s raw_error_mean=%.5f raw_error_rms=%.5f over %0d raw results of %0d (share %.3f)", name,
+           raw_mean, raw_rms, model.raw_error_count, last_counters[DU_CNT_RESULT_RECORDS], raw_share);
+  if (last_counters[DU_CNT_RESULT_RECORDS] < FEW_CAMPAIGNS * (FEW_MIN_WINDOWS - 1) || raw_share < 0.75)
+    tb_error($sformatf("%s: %0d of %0d results in the raw range, most windows must hold a few thousand users", name,
+                       model.raw_error_count, last_counters[DU_CNT_RESULT_RECORDS]));
   run_groupby();
 endtask
 

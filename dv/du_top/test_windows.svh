@@ -118,32 +118,106 @@ task automatic test_watermarks();
   $display("watermarks: 40,000 events with 16 skewed sources, source 5 stalls");
   run_traffic(stream, 100_000);
 
-  // Close the window of the stream and, during its flush, fill the next two windows and send an event
-  // two windows ahead, whose force-close waits for the flush
+  // Close the window of the stream and, during its flush, fill the next two windows on port 0 and send an
+  // event three windows ahead on port 1. The events two windows ahead wait for the release and hold port 0,
+  // so the future event must use the other port to reach the end of its lane while the flush runs.
   begin
     longint current = model.cur;
-    gtw_script_traffic during = new();
+    du_lane_traffic next_fill = new();
+    du_lane_traffic wait_fill = new();
+    du_handover walk = null;
     bit [63:0] users[$];
+    bit [31:0] window_read;
+    longint unsigned future_accepted = NEVER;
+    longint unsigned start;
+    int unsigned scanned;
+    longint unsigned expected_events[3];
+    int unsigned future_lane = 2 + $urandom_range(1);
     make_users(600, NUM_BANKS, users);
     repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
     push_watermarks(script, 0, 15, cfg.start_of(current + 1) + cfg.lateness);
     run_traffic(script, 5_000);
     wait_handover(current, 20_000);
+    foreach (model.handovers[index])
+      if (model.handovers[index].window == current && model.handovers[index].scan) walk = model.handovers[index];
     repeat (200) @(negedge clk);
     read_status(status);
-    if (!status[11]) tb_error($sformatf("watermarks: no flush under way after the close (STATUS %h)", status));
-    push_users(during, 11, users, cfg.start_of(current + 1), cfg.window_len);
-    push_users(during, 12, users, cfg.start_of(current + 2), cfg.window_len);
-    run_traffic(during, 10_000);
+    if (walk == null || !status[11])
+      tb_error($sformatf("watermarks: no flush of window %0d under way after the close (STATUS %h)", current, status));
+
+    // Events of window current + 1 count at once. The gap after them keeps them clear of the close latency.
+    foreach (users[index])
+      next_fill.push($urandom_range(1),
+                     make_du_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), 16'd11, users[index],
+                                   cfg.start_of(current + 1) + $urandom_range(32'(cfg.window_len - 1))));
+    run_traffic(next_fill, 10_000);
     repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
-    during.push_lane(1, make_du_event(TYPE_CLICK, 3, 16'd13, users[0], cfg.start_of(current + 3) + 10));
-    $display("watermarks: force-close of window %0d during the flush of window %0d", current + 1, current);
-    run_traffic(during, 40_000);
+
+    // Events of window current + 2 wait on port 0, the future event follows them on port 1
+    foreach (users[index])
+      wait_fill.push($urandom_range(1),
+                     make_du_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), 16'd12, users[index],
+                                   cfg.start_of(current + 2) + $urandom_range(32'(cfg.window_len - 1))));
+    wait_fill.push(future_lane, make_du_event(TYPE_CLICK, 3, 16'd13, users[0], cfg.start_of(current + 3) + 10),
+                   cycle + 64);
+    $display("watermarks: force-close of window %0d during the flush of window %0d, future event on lane %0d",
+             current + 1, current, future_lane);
+    traffic = wait_fill;
+    source_run = 1;
+    start = cycle;
+    scanned = model.ingest.du_events.size();
+    while (future_accepted == NEVER && cycle - start < 2_000) begin
+      @(negedge clk);
+      for (; scanned < model.ingest.du_events.size(); scanned++)
+        if (model.ingest.du_events[scanned].window == current + 3)
+          future_accepted = model.ingest.du_events[scanned].cycle;
+    end
+
+    // The close that the future event asks for is pending until the flush ends
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
+    reg_read_ok(REG_CUR_WINDOW, window_read);
+    if (future_accepted == NEVER || walk == null || walk.done_cycle != NEVER)
+      tb_error("watermarks: the future event did not reach its lane's end while the flush ran");
+    else if (window_read != current + 1)
+      tb_error($sformatf("watermarks: CUR_WINDOW reads %0d during the flush of window %0d, the force-close must wait",
+                         window_read, current));
+    while (!wait_fill.finished() || source_pending[0] || source_pending[1]) begin
+      @(negedge clk);
+      if (cycle - start > 40_000) begin
+        tb_error("watermarks: the events sent during the flush were not taken");
+        break;
+      end
+    end
+    source_run = 0;
+    repeat (2) @(negedge clk);
     wait_window_end(current + 1, 40_000);
+    finish_run();
+
+    // One force-close, taken when the flush ended, and every event in its own window
+    print_measured("watermarks_skew");
+    expect_counter(DU_CNT_FORCE_CLOSES, 1);
+    if (walk != null && model.close_edge.exists(current + 1)) begin
+      if (model.close_edge[current + 1] > walk.done_cycle + 2)
+        tb_error($sformatf("watermarks: window %0d closed at cycle %0d, the flush of window %0d ended at cycle %0d",
+                           current + 1, model.close_edge[current + 1], current, walk.done_cycle));
+      $display("MEASURED watermarks_force request_before_done=%0d close_after_done=%0d",
+               longint'(walk.done_cycle) - longint'(future_accepted),
+               longint'(model.close_edge[current + 1]) - longint'(walk.done_cycle));
+    end else begin
+      tb_error($sformatf("watermarks: window %0d was not closed", current + 1));
+    end
+    foreach (expected_events[offset]) expected_events[offset] = 0;
+    foreach (model.ingest.du_events[index])
+      if (model.ingest.du_events[index].window > current && model.ingest.du_events[index].window <= current + 3)
+        expected_events[model.ingest.du_events[index].window - current - 1]++;
+    foreach (expected_events[offset]) begin
+      longint window = current + 1 + offset;
+      if (!model.events_of_window.exists(window) || model.events_of_window[window] != expected_events[offset])
+        tb_error($sformatf("watermarks: window %0d counts %0d events, %0d were sent for it", window,
+                           model.events_of_window.exists(window) ? model.events_of_window[window] : 0,
+                           expected_events[offset]));
+    end
   end
-  finish_run();
-  print_measured("watermarks_skew");
-  expect_counter(DU_CNT_FORCE_CLOSES, 1);
   $display("MEASURED watermarks_skew windows_closed=%0d late=%0d wm_accepted=%0d regressed=%0d backpressure=%0d/%0d",
            last_counters[DU_CNT_WINDOWS_CLOSED], last_counters[DU_CNT_EVENTS_LATE], last_counters[DU_CNT_WM_ACCEPTED],
            last_counters[DU_CNT_WM_REGRESSED], last_counters[DU_CNT_BACKPRESSURE_PORT0],

@@ -125,6 +125,7 @@ endfunction
 `include "test_windows.svh"
 `include "test_output.svh"
 `include "test_review.svh"
+`include "test_registers.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -132,6 +133,8 @@ task automatic run_named_test(string name);
     "basic": test_basic();
     "line_rate_uniform": test_line_rate_uniform();
     "line_rate_zipf": test_line_rate_zipf();
+    "line_rate_few_campaigns": test_line_rate_few_campaigns();
+    "registers": test_registers();
     "storm": test_storm();
     "user_patterns": test_user_patterns();
     "linear_counting": test_linear_counting();
