@@ -453,7 +453,9 @@ Review of the plan
        reaches the end of its lane during the skip cancels it. The top
        wires the user hash, classifier, queue, crossbar and bank busy
        signals into window control.
-     - ``du:watermarks`` (stragglers swept over the cycles around a skip)
+     - ``du:watermarks`` (stragglers swept over the cycles around a skip),
+       ``du_conservation:windows`` (a skip is handed over with nothing of
+       either parity inside)
    * - DU2
      - V=20 and Z=74.13 give E=635, so the estimate is LC[20]=653. With one
        event counted and one dropped as late near the close, V=19, E=639
@@ -483,8 +485,9 @@ Review of the plan
        words the campaigns alias.
      - minor
      - 4 words per bank and parity at the formal size.
-     - ``gtw_du_formal_top`` in ``make lint`` and ``make elab``, formal-size
-       builds of ``unit:du_register_bank`` and ``unit:du_estimator``
+     - every ``du_`` task of ``make formal``, which run at four words per
+       bank and parity, and the formal-size builds of
+       ``unit:du_register_bank`` and ``unit:du_estimator``
 
 Review of the detailed design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
