@@ -117,6 +117,17 @@ Corner cases
        8 cycles of its rise, and every event counted once in the new run's
        windows
      - ``top:enable_stream``
+   * - Drain written while records of an empty current window are still in
+       the ports and lanes, with the disable in the cycle of their beat or up
+       to two cycles later and the drain write started 0 to 15 cycles after
+       it, also with a next-window beat waiting in its lanes for a flush:
+       every event counted in its window, the window-end record out (or one
+       of the next two records) when DRAIN_DONE reads set, and the block idle
+       with the counters conserved
+     - ``top:drain_in_flight``, ``unit:window_ctrl`` (no drain close or
+       DRAIN_DONE while ``i_pipeline_busy`` is high, and a drain behind 1 to
+       20 busy cycles that must close and flush the window whose records land
+       as busy falls)
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``

@@ -12,6 +12,7 @@
 `include "test_stall.svh"
 `include "test_version.svh"
 `include "test_enable.svh"
+`include "test_drain.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -50,6 +51,7 @@ task automatic run_named_test(string name);
     "version_mix": test_version_mix();
     "version_reject": test_version_reject();
     "enable_stream": test_enable_stream();
+    "drain_in_flight": test_drain_in_flight();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

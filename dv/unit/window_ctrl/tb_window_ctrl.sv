@@ -161,6 +161,9 @@ module tb_window_ctrl;
   bit                                            episode_done;
   int unsigned                                   skip_abandons;
   int unsigned                                   pending_waits;
+  bit                                            prev_drain_done;
+  int unsigned                                   busy_drains;
+  int unsigned                                   busy_drain_latency_max;
 
   initial begin
     clk = 1'b0;
@@ -250,6 +253,10 @@ module tb_window_ctrl;
     by_force = force_cause(window, CAUSE_WINDOW);
     if (!by_wm && !by_force && !drain_cause(CAUSE_WINDOW)) begin
       fail($sformatf("window %0d closed without a cause", window));
+    end
+    // A drain closes only behind an empty pipeline
+    if (!by_wm && !by_force && pipeline_busy) begin
+      fail($sformatf("drain closed window %0d while the pipeline was busy", window));
     end
     if (prev_state[!window[0]] != TABLE_OPEN || prev_state[window[0]] != TABLE_OPEN) begin
       fail($sformatf("window %0d closed while table %0d was not open", window, !window[0]));
@@ -397,6 +404,12 @@ module tb_window_ctrl;
     end else if (cnt_closed || cnt_skip) begin
       fail("close or skip counted without an index change");
     end
+
+    // A drain finishes only once the pipeline is empty
+    if (drain_done && !prev_drain_done && pipeline_busy) begin
+      fail("drain done while the pipeline was busy");
+    end
+    prev_drain_done = drain_done;
 
     // Boundaries against the configuration, always complete while ingest is open
     if (loaded && (!freeze || ingest_open)) begin
@@ -1051,6 +1064,96 @@ module tb_window_ctrl;
     $display("  held next-window record: drained through window %0d", abs_index - 1);
     pulse_enable();
     wait_until_open();
+
+    // Records still in the pipeline when the drain is requested land in an empty current window
+    scan_delay_min = 10;
+    scan_delay_max = 60;
+    for (int unsigned hold = 1; hold <= 20; hold++) begin
+      run_drain_in_flight(hold, 0, 1'b1, 1);
+    end
+    run_drain_in_flight(3, 1, 1'b1, 2);
+    run_drain_in_flight(12, 1, 1'b1, 2);
+    run_drain_in_flight(8, 0, 1'b0, 0);
+    $display("  drains behind a busy pipeline %0d, longest finish after the pipeline went quiet %0d cycles",
+             busy_drains, busy_drain_latency_max);
+  endtask
+
+  // Hold the pipeline busy over the drain request for a number of cycles with both tables empty, then
+  // lower it with a table live, as if the records had just landed
+  task automatic run_drain_in_flight(input int unsigned hold, input int unsigned selector, input bit land,
+                                     input int unsigned expected_closes);
+    longint unsigned window;
+    int unsigned closes_before;
+    int unsigned scans_before;
+    int unsigned count;
+    bit parity;
+    string what;
+    what = $sformatf("drain behind %0d busy cycles, %s", hold,
+                     !land ? "nothing landed" : selector == 0 ? "current window landed" : "next window landed");
+    if (live[0] || live[1] || table_open != 2'b11 || scan_busy) begin
+      fail($sformatf("%s: tables not empty and open at the start", what));
+    end
+    window = abs_index;
+    closes_before = closes;
+    scans_before = flushes_scan;
+
+    // Raise busy, disable and request the drain
+    extra_busy = 1'b1;
+    step_cycles(1);
+    enable = 1'b0;
+    step_cycles(2);
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+
+    // Nothing may move while busy is held
+    for (int unsigned busy_cycle = 1; busy_cycle <= hold; busy_cycle++) begin
+      if (drain_done || abs_index != window || scan_busy) begin
+        fail($sformatf("%s: drain moved in busy cycle %0d (done %b, window %0d)", what, busy_cycle, drain_done,
+                       abs_index));
+        break;
+      end
+      if (busy_cycle < hold) begin
+        step_cycles(1);
+      end
+    end
+
+    // Land the records as busy falls
+    parity = window[0] ^ selector[0];
+    if (land) begin
+      live[parity] = 1'b1;
+      content[parity].push_back(window + longint'(selector));
+    end
+    extra_busy = 1'b0;
+
+    // Every close and flush completes before done
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000) begin
+        fail($sformatf("%s: drain never finished", what));
+        break;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+    if (closes - closes_before != expected_closes || flushes_scan - scans_before != expected_closes) begin
+      fail($sformatf("%s: %0d closes and %0d flushes before done, expected %0d", what, closes - closes_before,
+                     flushes_scan - scans_before, expected_closes));
+    end
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
+      fail($sformatf("%s: done with a table live or not released", what));
+    end
+    expect_index(window + expected_closes, what);
+    step_cycles(2);
+    if (!idle) begin
+      fail($sformatf("%s: not idle after the drain", what));
+    end
+    busy_drains++;
+    if (count > busy_drain_latency_max) begin
+      busy_drain_latency_max = count;
+    end
+    pulse_enable();
+    wait_until_open();
   endtask
 
   // Enable from idle reloads, enable with data resumes
@@ -1236,6 +1339,9 @@ module tb_window_ctrl;
     episode_done = 1'b0;
     skip_abandons = 0;
     pending_waits = 0;
+    prev_drain_done = 1'b0;
+    busy_drains = 0;
+    busy_drain_latency_max = 0;
     enqueued = 0;
     closes = 0;
     closes_force = 0;

@@ -1,0 +1,300 @@
+// Drain with records inside the block
+
+localparam int unsigned DRAIN_DISABLE_DELAYS = 3;
+localparam int unsigned DRAIN_REQUEST_DELAYS = 16;
+localparam int unsigned DRAIN_HELD_ROUNDS = 16;
+localparam int unsigned DRAIN_FLUSH_EVENTS = 100;
+localparam longint unsigned DRAIN_WRITE_LIMIT = 200;
+localparam longint unsigned DRAIN_DONE_LIMIT = 20_000;
+
+// Cycles of one round, taken at the rising edge of each handshake
+typedef struct {
+  longint unsigned beat;
+  longint unsigned disable_write;
+  longint unsigned drain_write;
+  bit [1:0] disable_response;
+  bit [1:0] drain_response;
+} drain_timing_t;
+
+// Helpers, kept in a class so that each is compiled once
+class drain_steps;
+  static function automatic bit [RECORD_W-1:0] window_event(gtw_config cfg, longint window);
+    return make_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), $urandom,
+                      cfg.start_of(window) + $urandom_range(32'(cfg.window_len - 1)), $urandom);
+  endfunction
+
+  // One beat on each chosen port, all of it in the current window unless next_record puts record 1 in the next
+  static function automatic int unsigned push_beats(gtw_script_traffic script, gtw_config cfg, longint current,
+                                                    bit [1:0] ports, bit next_record);
+    int unsigned events = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (!ports[port]) continue;
+      script.push_pair(port, window_event(cfg, current), window_event(cfg, next_record ? current + 1 : current));
+      events += 2;
+    end
+    return events;
+  endfunction
+
+  // A beat of the next window on each chosen port, which waits in its lanes for the running flush, and behind
+  // it a beat of the current window
+  static function automatic int unsigned push_held_beats(gtw_script_traffic script, gtw_config cfg, longint current,
+                                                         bit [1:0] ports);
+    int unsigned events = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (!ports[port]) continue;
+      script.push_pair(port, window_event(cfg, current + 1), window_event(cfg, current + 1));
+      script.push_pair(port, window_event(cfg, current), window_event(cfg, current));
+      events += 4;
+    end
+    return events;
+  endfunction
+
+  // Fill window 0 and close it by the watermark rule, so that its flush runs when the next beats arrive
+  static task automatic start_flush(gtw_config cfg, output int unsigned events);
+    gtw_script_traffic script = new();
+    bit [31:0] keys[$];
+    longint window = 0;
+    make_keys(DRAIN_FLUSH_EVENTS, keys);
+    push_events(script, DRAIN_FLUSH_EVENTS, cfg.start_of(0), cfg.window_len, keys);
+    run_traffic(script, 10_000);
+    push_watermarks(script, 0, 3, cfg.start_of(1) + cfg.lateness);
+    run_traffic(script, 1_000);
+    for (int unsigned tries = 0; tries < 200 && window == 0; tries++) read_cur_window(window);
+    if (window != 1) tb_error($sformatf("CUR_WINDOW reads %0d after the watermark close, expected 1", window));
+    events = DRAIN_FLUSH_EVENTS;
+  endtask
+
+  // Offer the beats, write CTRL = 0 disable_delay cycles and CTRL.DRAIN drain_delay cycles after them. The
+  // write channel is driven here instead of through the write master, so that the drain follows the disable
+  // in the first cycle the register port allows. A write is held until the one before it is taken.
+  static task automatic beat_then_drain(gtw_script_traffic script, bit [1:0] ports, int unsigned disable_delay,
+                                        int unsigned drain_delay, output drain_timing_t timing);
+    bit [31:0] data[2] = '{32'h0, CTRL_DRAIN};
+    int unsigned offset[2];
+    longint unsigned taken[2] = '{0, 0};
+    int current = -1;
+    int unsigned next = 0;
+    bit address_done = 0;
+    bit data_done = 0;
+    bit [1:0] responses[$];
+    offset[0] = disable_delay;
+    offset[1] = drain_delay;
+    timing = '{default: 0};
+
+    // Start from an idle write master
+    while (write_served != write_issued || write_requests.size() != 0) @(negedge clk);
+    @(negedge clk);
+    #(2 * SAMPLE_DELAY);
+    source_probability = '{1.0, 1.0};
+    traffic = script;
+    source_run = 1;
+
+    for (int unsigned step = 0; responses.size() < 2; step++) begin
+      @(negedge clk);
+
+      // Drop the valids of a finished handshake, then present the next write once it is due
+      if (current >= 0) begin
+        if (address_done) axil_awvalid = 1'b0;
+        if (data_done) axil_wvalid = 1'b0;
+        if (address_done && data_done) current = -1;
+      end
+      if (current < 0 && next < 2 && step >= offset[next]) begin
+        if (next == 1) model.note_drain(cycle);
+        axil_awaddr = REG_CTRL;
+        axil_awvalid = 1'b1;
+        axil_wdata = data[next];
+        axil_wstrb = 4'hF;
+        axil_wvalid = 1'b1;
+        address_done = 0;
+        data_done = 0;
+        current = next;
+        next++;
+      end
+
+      // Sample the handshakes of the coming edge
+      #(SAMPLE_DELAY);
+      if (step == 0) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++)
+          if (ports[port] && !(s_tvalid[port] && s_tready[port]))
+            tb_error($sformatf("cycle %0d: the beat on port %0d was not taken when offered", cycle + 1, port));
+        timing.beat = cycle + 1;
+      end
+      if (current >= 0 && !(address_done && data_done)) begin
+        if (axil_awvalid && axil_awready) address_done = 1;
+        if (axil_wvalid && axil_wready) data_done = 1;
+        if (address_done && data_done) taken[current] = cycle + 1;
+      end
+      if (axil_bvalid && axil_bready) responses.push_back(axil_bresp);
+      if (step > DRAIN_WRITE_LIMIT) begin
+        tb_error("the disable and drain writes did not complete");
+        break;
+      end
+    end
+
+    @(negedge clk);
+    axil_awvalid = 1'b0;
+    axil_wvalid = 1'b0;
+    source_run = 0;
+    for (int unsigned wait_cycles = 0; source_pending[0] || source_pending[1]; wait_cycles++) begin
+      if (wait_cycles > DRAIN_WRITE_LIMIT) begin
+        tb_error("a beat was still offered after the drain");
+        break;
+      end
+      @(negedge clk);
+    end
+    timing.disable_write = taken[0];
+    timing.drain_write = taken[1];
+    if (responses.size() == 2) begin
+      timing.disable_response = responses[0];
+      timing.drain_response = responses[1];
+    end
+  endtask
+
+  // Poll STATUS from the drain on and return the cycle and the output count of the first read with DRAIN_DONE set
+  static task automatic wait_drain_done(string label, output longint unsigned done_cycle,
+                                        output longint unsigned done_beats);
+    bit [31:0] status;
+    longint unsigned start = cycle;
+    done_cycle = 0;
+    done_beats = 0;
+    forever begin
+      read_status(status);
+      if ((status & STATUS_DRAIN_DONE) != 0) begin
+        done_cycle = read_done_cycle;
+        done_beats = model.out_beats;
+        return;
+      end
+      if (cycle - start > DRAIN_DONE_LIMIT) begin
+        tb_error($sformatf("%s: DRAIN_DONE not set within %0d cycles (STATUS %h)", label, DRAIN_DONE_LIMIT,
+                           status));
+        return;
+      end
+    end
+  endtask
+
+  // The window-end record of the last drained window has left the port by the read that shows DRAIN_DONE,
+  // or is one of the next two records. Returns how many cycles it left before that read.
+  static function automatic longint window_end_lead(longint window, longint unsigned done_cycle,
+                                                    longint unsigned done_beats, string label);
+    if (!model.window_end_beat.exists(window)) begin
+      tb_error($sformatf("%s: DRAIN_DONE read set at cycle %0d, and window %0d has no window-end record", label,
+                         done_cycle, window));
+      return 0;
+    end
+    if (model.window_end_beat[window] > done_beats + OUTPUT_STAGE)
+      tb_error($sformatf("%s: window-end of window %0d is record %0d, DRAIN_DONE read set after record %0d", label,
+                         window, model.window_end_beat[window], done_beats));
+    return longint'(done_cycle) - longint'(model.window_end_cycle[window]);
+  endfunction
+
+  // Idle, quiet output, every counter against the model and every event in a result of its window
+  static task automatic check_round(int unsigned events, longint unsigned closes, string label);
+    counters_t counter;
+    wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, DRAIN_DONE_LIMIT, label);
+    wait_output_quiet(300, DRAIN_DONE_LIMIT);
+    read_counters(counter);
+    if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
+        counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])
+      tb_error($sformatf("%s: BACKPRESSURE counters read %0d/%0d, the monitor saw %0d/%0d", label,
+                         counter[CNT_BACKPRESSURE_PORT0], counter[CNT_BACKPRESSURE_PORT1], backpressure_cycles[0],
+                         backpressure_cycles[1]));
+    model.final_check(counter);
+    last_counters = counter;
+    expect_counter(CNT_EVENTS_IN, events);
+    expect_counter(CNT_EVENTS_COUNTED, events);
+    expect_counter(CNT_EVENTS_LATE, 0);
+    expect_counter(CNT_EVENTS_EARLY, 0);
+    expect_counter(CNT_CORRECTION_RECORDS, 0);
+    expect_counter(CNT_WINDOWS_CLOSED, closes);
+    expect_counter(CNT_FORCE_CLOSES, 0);
+    expect_counter(CNT_SKIP_AHEADS, 0);
+    if (model.covered_upto != longint'(closes))
+      tb_error($sformatf("%s: window-end records cover up to %0d, expected %0d", label, model.covered_upto, closes));
+    expect_cur_window(longint'(closes), label);
+  endtask
+endclass
+
+// Beats of the empty current window, a disable in the same cycle or up to two later, and a drain up to 15
+// cycles after the beats, so that the drain arrives while the records are still in the ports, lanes, queues or
+// banks. In the held rounds window 0 is flushing and a beat of window 2 waits in its lanes with a beat of
+// window 1 behind it. Each round re-enables from idle, and a failed round is ended by a reset so that the
+// sweep goes on.
+task automatic test_drain_in_flight();
+  gtw_config cfg = new();
+  int unsigned rounds = DRAIN_DISABLE_DELAYS * DRAIN_REQUEST_DELAYS + DRAIN_HELD_ROUNDS;
+  int unsigned failed_rounds = 0;
+  int unsigned failed_held = 0;
+  longint unsigned nearest_drain = '1;
+  longint lead_min = 64'h7FFF_FFFF_FFFF_FFFF;
+  deadline = cycle + 3_000_000;
+  cfg.origin = 2_000_000;
+  cfg.window_len = 10_000;
+  cfg.lateness = 100;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'hF;
+  wait_init();
+
+  for (int unsigned round = 0; round < rounds; round++) begin
+    gtw_script_traffic script = new();
+    drain_timing_t timing;
+    bit held = round >= DRAIN_DISABLE_DELAYS * DRAIN_REQUEST_DELAYS;
+    int unsigned disable_delay = held ? round % DRAIN_DISABLE_DELAYS : round / DRAIN_REQUEST_DELAYS;
+    int unsigned drain_delay = round % DRAIN_REQUEST_DELAYS;
+    bit [1:0] ports = 2'(round % 3 + 1);
+    bit next_record = !held && (round % 7 == 3);
+    longint current = 0;
+    longint unsigned closes;
+    int unsigned errors_before = error_count;
+    int unsigned events = 0;
+    int unsigned beat_events;
+    longint unsigned done_cycle;
+    longint unsigned done_beats;
+    longint lead;
+    string label;
+    label = $sformatf("round %0d", round);
+
+    // Enable from idle, then the beats, the disable and the drain
+    start_run(cfg);
+    if (held) begin
+      drain_steps::start_flush(cfg, events);
+      current = 1;
+      beat_events = drain_steps::push_held_beats(script, cfg, current, ports);
+      closes = 3;
+    end else begin
+      beat_events = drain_steps::push_beats(script, cfg, current, ports, next_record);
+      closes = next_record ? 2 : 1;
+    end
+    events += beat_events;
+    drain_steps::beat_then_drain(script, ports, disable_delay, drain_delay, timing);
+    expect_response(timing.disable_response, RESP_OKAY, $sformatf("%s: disable", label));
+    expect_response(timing.drain_response, RESP_OKAY, $sformatf("%s: drain", label));
+    if (timing.disable_write < timing.beat)
+      tb_error($sformatf("%s: disable taken at cycle %0d, before the beat at %0d", label, timing.disable_write,
+                         timing.beat));
+    if (model.events_in != events)
+      tb_error($sformatf("%s: %0d events taken by the ports, %0d sent", label, model.events_in, events));
+    drain_steps::wait_drain_done(label, done_cycle, done_beats);
+    drain_steps::check_round(events, closes, label);
+    lead = drain_steps::window_end_lead(longint'(closes) - 1, done_cycle, done_beats, label);
+
+    $display("drain_in_flight: %s, %0d events on ports %b%s, disable +%0d, drain +%0d cycles after the beat, done +%0d, window-end %0d cycles before the read: %s",
+             label, beat_events, ports, held ? " held behind a flush" : next_record ? " with the next window" : "",
+             timing.disable_write - timing.beat, timing.drain_write - timing.beat, done_cycle - timing.beat, lead,
+             error_count == errors_before ? "passed" : "FAILED");
+    if (timing.drain_write - timing.beat < nearest_drain) nearest_drain = timing.drain_write - timing.beat;
+    if (lead < lead_min) lead_min = lead;
+
+    // End a failed round by a reset
+    if (error_count != errors_before) begin
+      failed_rounds++;
+      if (held) failed_held++;
+      model.abort_run();
+      reset_dut();
+      wait_init();
+    end
+  end
+
+  $display("MEASURED drain_in_flight rounds=%0d failed=%0d held_failed=%0d nearest_drain=%0d cycles window_end_lead_min=%0d cycles",
+           rounds, failed_rounds, failed_held, nearest_drain, lead_min);
+  run_groupby();
+endtask
