@@ -422,8 +422,10 @@ Distinct-user counter
 The counter's plan was reviewed from the requirements and the plan alone.
 Its detailed design (the counter's interface specification and its package
 of record layouts) was reviewed again from the requirements, the plan,
-Gigha-TWA's interface specification and that text, before its RTL was
-merged. The second reviewer recomputed the constants, the field widths, the
+Gigha-TWA's interface specification and that text, while its units were
+being written. The first unit, the user hash, was merged before the review
+ended, and none of the findings touched it. The other units, the top-level
+tests and the proofs were merged after the findings were applied. The second reviewer recomputed the constants, the field widths, the
 flush and window-length budgets and the SRAM bits, and found them sound.
 The heavy-hitter engine's specification and the derivation of Gigha-TWA's
 close latency were not part of that review. Test names with the ``du:``
