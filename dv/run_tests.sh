@@ -62,7 +62,7 @@ run_one() {
   job_start[$!]=$SECONDS
 }
 
-# Top-level tests of one block, longest first as listed
+# Top-level tests of one block, in the order of its test list
 run_block() {
   local prefix=$1 folder=$2 list=$3 top=$4 props=$5
   [ -f "$root/$folder/tests.txt" ] || return
