@@ -51,9 +51,9 @@ set_thread_count [setting SYNTH_THREADS]
 puts "synth: constraints from $sdc_file"
 read_sdc $sdc_file
 
-# Build for 0.89 of the period. The full-size block is not laid out, so its estimate keeps 330 ps
-# free for the wires that the estimate does not see. The clock itself stays as the SDC gives it,
-# and the report adds the unused share back to judge slack against the whole period.
+# Build the netlist for 0.89 of the period, because the full-size block is not laid out and its
+# wires are only estimated. The clock stays as the SDC gives it. The report adds the unused share
+# back, judges slack against the whole period and requires at least 300 ps.
 set_layout_estimate -figures {aim 0.89}
 
 puts "synth: building netlist"
