@@ -297,6 +297,9 @@ Bits      Field
 255:208   start time of the window, or of the first window skipped
 ========  ======================================================================
 
+The number of windows covered saturates at 2^32 - 1, and window indices are
+modulo 2^32.
+
 Order of records
 ~~~~~~~~~~~~~~~~
 
@@ -344,9 +347,9 @@ each, and the crossbar and bank pipelines).
 Registers
 ---------
 
-The register port, address decoding, byte strobes, SLVERR for unmapped
-addresses and read-only registers, and 48-bit reads follow the Gigha-TWA
-interface specification, section Registers.
+The register port, address decoding, byte strobes, bits outside the fields,
+SLVERR for unmapped addresses and read-only registers, and 48-bit reads
+follow the Gigha-TWA interface specification, section Registers.
 
 ============  ==================  ======  ==========  ================================================
 Offset        Name                Access  Reset       Description
@@ -499,9 +502,10 @@ Requests that meet
 * The walk and the updates: the walk owns the RAM ports of the closed
   parity, and updates use only the open parities, so they never meet.
 * A record arriving in the cycle of a close, a force-close with a watermark
-  close, a counter increment with CTRL.CLEAR_COUNT, a configuration write
-  with an enable, a read with a write, and a drain request while a close is
-  pending: as in Gigha-TWA (section Requests that meet).
+  close, watermarks of one source on several lanes in one cycle, a counter
+  increment with CTRL.CLEAR_COUNT, a configuration write with an enable, a
+  read with a write, and a drain request while a close is pending: as in
+  Gigha-TWA (section Requests that meet).
 
 Reset
 -----

@@ -295,14 +295,16 @@ Bits      Field
 255:208   start time of pane ``c`` (or of the first pane skipped)
 ========  ======================================================================
 
-The number of results written is the smaller of ``K`` and bits 95:64.
+The number of results written is the smaller of ``K`` and bits 95:64. The
+number of panes covered saturates at 2^32 - 1, and pane indices are modulo
+2^32.
 
 Registers
 ---------
 
-The register port, address decoding, byte strobes, SLVERR for unmapped
-addresses and 48-bit reads follow the Gigha-TWA interface specification,
-section Registers.
+The register port, address decoding, byte strobes, bits outside the fields,
+SLVERR for unmapped addresses and 48-bit reads follow the Gigha-TWA
+interface specification, section Registers.
 
 ============  ==================  ======  ==========  ================================================
 Offset        Name                Access  Reset       Description
@@ -388,8 +390,9 @@ THRESHOLD and TOP_K can be written at any time:
   ``T`` of its hand-over, for ranking and for eviction. A lower value marks
   reports incomplete as stated above.
 * A TOP_K write whose resulting value is outside 1 to the largest ``K`` of
-  the build (32, in PARAMS_1) gets SLVERR and changes nothing. A new ``K``
-  applies from the next hand-over.
+  the build (32, in PARAMS_1) gets SLVERR and changes nothing. TOP_K is
+  judged on the whole written word, so a write that sets a bit above 5 gets
+  SLVERR. A new ``K`` applies from the next hand-over.
 
 Counters
 ~~~~~~~~
@@ -465,8 +468,9 @@ Requests that meet
   of its hand-over.
 * A counter increment and CTRL.CLEAR_COUNT, a configuration write and an
   enable, and a read and a write in the same cycle: as in Gigha-TWA.
-* A record arriving in the cycle of a close, and a force-close with a
-  watermark close: as in Gigha-TWA.
+* A record arriving in the cycle of a close, a force-close with a watermark
+  close, and watermarks of one source on several lanes in one cycle: as in
+  Gigha-TWA.
 * A drain request while a close is pending: the drain waits for it.
 
 Fairness

@@ -102,16 +102,21 @@ Ingest flow control
 
 An ingest port accepts a beat when TVALID and TREADY are both high. TREADY is
 low during reset, until the table clear after reset has finished, and while
-the block is disabled. It also stays low in the cycle in which an enable is
-accepted, whether the enable starts a new run or resumes. When software disables the block, TREADY falls within
-two cycles and every beat already accepted is processed. Both records of a
-beat are taken together.
+the block is disabled. It is also low in the cycle in which BVALID of an
+enable rises and in the next, whether the enable starts a new run or
+resumes. When software disables the block, TREADY is low from the cycle after
+BVALID of the disabling write rises, and every beat already accepted is
+processed. Both records of a beat are taken together.
 
 Inside an enabled block, TREADY falls when a lane cannot move. The causes
 are a full lane-to-bank queue, a full watermark FIFO, an event for the next
 window whose table is still being flushed, an event for window ``w+2`` waiting
-for its force-close, and output back-pressure that reaches the flush. Late
-and early events and spills never stop a port.
+for its force-close, and output back-pressure that reaches the flush. A port
+can take up to four more beats after one of its lanes stops. Late and early
+events and spills never stop a port.
+
+The block takes at most one watermark per cycle over all lanes. A higher rate
+fills the lanes' watermark FIFOs and stops the ports.
 
 Key hash and banks
 ------------------
@@ -210,9 +215,10 @@ event time. The block keeps the latest watermark of each of its 64 sources.
   counted in ``WM_REGRESSED``. An equal or higher value is stored.
 * A source is idle when it has sent no accepted watermark for ``IDLE_TIMEOUT``
   ticks. A tick is ``TICK_PERIOD`` cycles, counted only in cycles in which no
-  ingest port is held not ready by the block. An idle source is left out of
-  the minimum. It rejoins with its next accepted watermark. ``IDLE_TIMEOUT``
-  zero disables the timeout.
+  ingest port is held. A port is held in a cycle in which its TVALID is high
+  and its TREADY low, also while the block is disabled. An idle source is left
+  out of the minimum. It rejoins with its next accepted watermark.
+  ``IDLE_TIMEOUT`` zero disables the timeout.
 * The effective watermark is the minimum over the enabled, active sources,
   and it never decreases. When no enabled source is active, it stays where it
   is.
@@ -283,6 +289,9 @@ Bits      Field
 159:128   number of windows covered (1 for a normal close)
 255:208   start time of the first window covered
 ========  ======================================================================
+
+The number of windows covered saturates at 2^32 - 1, and window indices are
+modulo 2^32.
 
 A late or early correction carries one event. The host must add it to the
 window that contains its event time. A spill correction carries the summed
@@ -405,9 +414,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned addresses. The low two address
-bits are ignored. Byte strobes select which bytes a write changes. A write
-or read to an address not in the map gets SLVERR, and such a read returns
-zero.
+bits are ignored. Byte strobes select which bytes a write changes. Bits
+outside a register's fields read zero and ignore writes. A write or read to
+an address not in the map gets SLVERR, and such a read returns zero.
 
 ============  ==================  ======  ==========  ================================================
 Offset        Name                Access  Reset       Description
@@ -461,23 +470,27 @@ disabled, when the window length is zero, the lateness is not below the
 window length, no source is enabled, or ``origin + 4 * length`` does not fit
 in 48 bits. The block keeps boundaries up to four window lengths ahead of the
 current start, so event times and watermarks must stay below ``2^48 - 4 *
-length``. STATUS.REFUSE shows the reason. When the block is idle, an
-accepted enable starts a new run: window 0 starts at ``origin``, every enabled
-source is active at watermark zero and the effective watermark is zero. The
-ingest ports become ready within 8 cycles of the enable response. When
-the block is not idle, an accepted enable resumes with the kept windows and
-watermarks.
+length``. STATUS.REFUSE shows the first reason that applies, in the order of
+the REFUSE field. A refused CTRL write changes nothing, its other bits
+included.
+
+When the block is idle, an accepted enable starts a new run: window 0 starts
+at ``origin``, every enabled source is active at watermark zero and the
+effective watermark is zero. The ingest ports become ready within 8 cycles
+of BVALID of the enable. When the block is not idle, an accepted enable
+resumes with the kept windows and watermarks.
 
 Writing ENABLE from 1 to 0 stops ingest at a beat boundary and keeps the open
 windows. A pending close and a running flush still complete.
 
-A write with DRAIN set is refused with SLVERR, and has no effect, when the
-block is enabled or the same write sets ENABLE. Otherwise the block first
+A write with DRAIN set is refused with SLVERR when the block is enabled or the
+same write sets ENABLE. Otherwise the block first
 waits until no record accepted before the disable is left in a port, lane,
 queue, the crossbar or a bank. It then closes the current window if the
 current or the next window holds data, then the next window if it holds
 data, flushes both, and sets STATUS.DRAIN_DONE. The windows after a drain are empty,
-so the block is idle once the flushes end.
+so the block is idle once the flushes end. An enable accepted while a drain
+runs resumes and ends the drain, and DRAIN_DONE stays low.
 
 STATUS
 ~~~~~~
@@ -554,6 +567,9 @@ Requests that meet
 
 * Same key on several lanes in one cycle: the events are all counted, merged
   or in any order.
+* Watermarks of one source on several lanes in one cycle: taken in a free
+  order, so a lower one may count in WM_REGRESSED. The source keeps the
+  highest.
 * A counter increment and CTRL.CLEAR_COUNT in the same cycle: the counter
   takes the value of that cycle's increment, so no event is lost.
 * A configuration write and an enable: the register port handles one write
