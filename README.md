@@ -12,7 +12,10 @@ This is release 1.2. It adds the distinct-user counter, a third top level
 beside Gigha-TWA and the heavy-hitter engine (see
 [Distinct-user counter](#distinct-user-counter)). Each companion block
 reuses Gigha-TWA's ingest, queue, crossbar, watermark and window units and
-works without the others. Gigha-TWA and the engine keep their size and
+works without the others. The time-decayed duplicate-click filter, an
+in-line companion block that passes both ingest streams on with duplicate
+clicks removed or marked, is not built in this release and is listed among
+the known issues. Gigha-TWA and the engine keep their size and
 behaviour, apart from the changes listed under
 [Changes in release 1.2](#changes-in-release-12).
 
@@ -242,7 +245,7 @@ Figures from the runs of the named make targets on release 1.2.
 | Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +87.2 ps | `make synth` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 and 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
-| Back-pressure cycles, Zipf keys, 200K events | at most 1% | 0 | `make test` (`top:line_rate_zipf`) |
+| Back-pressure cycles, Zipf keys, 200K events | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`top:line_rate_zipf`) |
 | Back-pressure cycles, datagrams of 46 records | reported | 30 of 103,274 (0.029%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
 | Spread of records served, storm | at most 4 | 3 | `make test` (`top:storm`) |
 | Longest head wait, storm | at most 8 cycles | 5 | `make test` (`top:storm`) |
@@ -258,6 +261,9 @@ Figures from the runs of the named make targets on release 1.2.
 | Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 186,360, 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist, top-level data test from X | pass | pass | `make pnr` |
+
+The line-rate tests send watermarks from 64 sources in the same beats as the
+events, one from each source per 1,024 cycles.
 
 `make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`) that keeps
 every full-size width and way count: both ports and all four lanes, eight-way
@@ -283,7 +289,7 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 | Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +58.7 ps | `make synth-hh` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 7 and 7 | `make test` (`hh:line_rate_uniform`, `hh:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events at `P` of 1, 3 and 6 | 0 | 0 at each `P` | `make test` (`hh:line_rate_uniform`) |
-| Back-pressure cycles, Zipf keys, 200K events at `P` of 1, 3 and 6 | at most 1% | 0 at each `P` | `make test` (`hh:line_rate_zipf`) |
+| Back-pressure cycles, Zipf keys, 200K events at `P` of 1, 3 and 6 | at most 1% of the cycles in which a port offered a beat | 0 at each `P` | `make test` (`hh:line_rate_zipf`) |
 | Overestimate mean and largest, uniform keys, `P` of 1, 3 and 6, with the mean count-min figure | reported | 2.6 and 16 (15.1), 22.0 and 53 (45.5), 43.8 and 84 (87.7) | `make test` (`hh:line_rate_uniform`) |
 | Overestimate mean and largest, Zipf keys, `P` of 1, 3 and 6, with the mean count-min figure | reported | 0.6 and 6 (14.8), 2.6 and 10 (44.7), 4.0 and 24 (84.2) | `make test` (`hh:line_rate_zipf`) |
 | Report and clear with 128 candidates, output ready, one bank saturated by ingest | at most 4,096 cycles | 2,332 | `make test` (`hh:report_duration`) |
@@ -299,6 +305,9 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 | Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 112,624, 0 | `make pnr-hh` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-hh` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-hh` |
+
+The line-rate tests send watermarks from 64 sources in the same beats as the
+events, one from each source per 512 cycles.
 
 `make pnr-hh` lays out a reduced size (`layout/gtw_hh_layout_top.sv`) that
 keeps every datapath width, four rows, eight slots, both ports and four
@@ -323,7 +332,7 @@ over the window.
 | Peak queue occupancy, uniform keys and Zipf campaigns and users | derived depth 8 | 5 and 5 | `make test` (`du:line_rate_uniform`, `du:line_rate_zipf`) |
 | Back-pressure cycles, uniform campaigns and users, 200K events, export off and on | 0 | 0 and 0 | `make test` (`du:line_rate_uniform`) |
 | Back-pressure cycles, Zipf campaigns, 200K events | 0 | 0 | `make test` (`du:line_rate_zipf`) |
-| Back-pressure cycles, Zipf campaigns and users, 200K events, export on | at most 1% | 0 | `make test` (`du:line_rate_zipf`) |
+| Back-pressure cycles, Zipf campaigns and users, 200K events, export on | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`du:line_rate_zipf`) |
 | Estimates of the RTL against the true distinct counts, mean and RMS relative error | reported | {du_err} | `make test` ({du_err_tests}) |
 | Every estimate equal to the model's from the record's own `V` and `Z` | all | all ({du_exact} results of the line-rate tests exact) | `make test` |
 | Estimator with the specified hash, RMS and mean relative error at n of 10 to 1,000,000, 100 sketches each, random and sequential user IDs | RMS at most 0.078 (1.2 x 1.04/sqrt(256)), mean within 3% | RMS 0.044 to 0.068, mean within 1.9% | `make du-accuracy` |
@@ -339,6 +348,9 @@ over the window.
 | Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 111,870, 0 | `make pnr-du` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-du` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-du` |
+
+The line-rate tests send watermarks from 64 sources in the same beats as the
+events, one from each source per 512 cycles.
 
 `make pnr-du` lays out a reduced size (`layout/gtw_du_layout_top.sv`) that
 keeps every datapath width, 256 registers per sketch, eight registers per
