@@ -1,16 +1,19 @@
 Known issues
 ============
 
-Each line names a test, a missed target or a weakness, and gives the reason.
-A test named here still runs in ``make test``, and its failure is reported
-without failing the run.
+Each line names a feature not built, a missed target, a weakness or a test,
+and explains it. A test named here still runs in ``make test``, and its
+failure is reported without failing the run.
 
 Missed targets and weaknesses
 -----------------------------
 
-- Timing at full size rests on the synthesis estimate (``make synth``), which
-  keeps 330 ps of the period free for wires. The full-size block is not laid
-  out, so its wires and the placement of its 600 macros are not measured.
+- Timing at full size rests on the synthesis estimate (``make synth``).
+  Synthesis builds the netlist for 0.89 of the 3.0 ns period, and the setup
+  slack of its layout estimate is judged against the whole period, with at
+  least 300 ps required. Gigha-TWA meets this by 47.8 ps. The full-size block
+  is not laid out, so its wires and the placement of its 600 macros are not
+  measured.
 - Impression and click counters cannot reach saturation in a top-level test
   (2^32 events). Their saturation is tested in ``unit:counter_bank`` by
   preloading the RAM model.
@@ -41,9 +44,8 @@ Heavy-hitter engine
 -------------------
 
 - Timing at full size rests on the synthesis estimate (``make synth-hh``),
-  as for Gigha-TWA. Its setup slack of +302.2 ps meets the 300 ps target by
-  the smallest margin of any target of the three blocks. The full-size
-  engine is not laid out.
+  checked as for Gigha-TWA. The engine meets the requirement by 2.2 ps. The
+  full-size engine is not laid out.
 - A refusal of an update of pane ``q`` marks the reports of panes ``q`` to
   ``q+P`` incomplete, one report more than a refusal can affect (design
   review finding HD4). The rule is kept because it never leaves a report
@@ -69,10 +71,11 @@ Distinct-user counter
 ---------------------
 
 - Timing at full size rests on the synthesis estimate (``make synth-du``),
-  as for the other blocks. Its worst netlist endpoint before buffering is
-  -95.3 ps against the -100 ps target, the read address of a full-size bank
-  RAM, which drives all 64 macro rows. Registering that address would need
-  one more forwarding stage in the bank.
+  checked as for Gigha-TWA, and the counter meets the requirement by 66.6 ps.
+  Its worst netlist endpoint before buffering is -95.3 ps against the -100 ps
+  target, the read address of a full-size bank RAM, which drives all 64
+  macro rows. Registering that address would need one more forwarding stage
+  in the bank.
 - The user hash holds 160 flops per stage and 800 per lane, 3,200 in all,
   above the plan's 2,000. The block's 25,641 flops are well within 45,000.
 - With the export bit set, every campaign of a window with data is exported,
@@ -96,6 +99,13 @@ Distinct-user counter
 - The counter's line and branch figure counts its own units
   (``rtl/gtw_du_*.sv``). The shared units it reuses are counted in
   Gigha-TWA's and the engine's figures.
+
+Features not built
+------------------
+
+- The time-decayed duplicate-click filter is not built. It is an in-line
+  companion block that passes both ingest streams on, beat for beat, with
+  duplicate clicks removed or marked.
 
 Failing tests
 -------------
