@@ -195,12 +195,11 @@ rules differ:
   queue, the crossbar or a bank pipeline. An event that reaches the end of
   its lane during the skip cancels it. A skip therefore never starts while
   a flush owns a parity.
-* A drain first waits until no record is left inside the counter (ports,
-  user hash, lanes, queues, crossbar and banks), so that no event of a
-  drained window arrives after the drain has judged it. It then closes the
-  current window if the current or the next window holds data, then the next
-  window if it holds data, and flushes each. A drain of a counter without
-  data closes nothing and sets DRAIN_DONE.
+* A drain first waits until no record accepted before the disable is left
+  in a port, the user hash, a lane, a queue, the crossbar or a bank, and
+  until a pending close and every flush have ended. It then closes windows
+  as in Gigha-TWA, and a record in the user hash counts as inside the
+  counter.
 * A window without data is closed and flushed like any other, and its flush
   writes only the window-end record.
 
@@ -415,7 +414,8 @@ Bits   Name           Description
 
 Writing ENABLE from 0 to 1 is refused with SLVERR for the reasons of
 Gigha-TWA (section CTRL), and also when ``TYPE_SEL`` is zero. REFUSE shows
-the first reason in the order of the table and clears on an accepted enable.
+the first reason in the order of the table. Bits 10:0 follow the rules of
+Gigha-TWA (section STATUS), with the parity states read as its table states.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~

@@ -372,7 +372,8 @@ Bits   Name           Description
 Writing ENABLE from 0 to 1 is refused with SLVERR for the reasons of
 Gigha-TWA (section CTRL) with the pane length as the window length, and
 also when ``P`` is outside 1 to 6 or ``WEIGHT_SEL`` is zero. REFUSE shows the
-first reason in the order of the table.
+first reason in the order of the table. Bits 10:0 follow the rules of
+Gigha-TWA (section STATUS), with the parity states read as its table states.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~

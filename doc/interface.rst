@@ -484,13 +484,15 @@ Writing ENABLE from 1 to 0 stops ingest at a beat boundary and keeps the open
 windows. A pending close and a running flush still complete.
 
 A write with DRAIN set is refused with SLVERR when the block is enabled or the
-same write sets ENABLE. Otherwise the block first
-waits until no record accepted before the disable is left in a port, lane,
-queue, the crossbar or a bank. It then closes the current window if the
-current or the next window holds data, then the next window if it holds
-data, flushes both, and sets STATUS.DRAIN_DONE. The windows after a drain are empty,
-so the block is idle once the flushes end. An enable accepted while a drain
-runs resumes and ends the drain, and DRAIN_DONE stays low.
+same write sets ENABLE. Otherwise the block first waits until no record
+accepted before the disable is left in a port, lane, queue, the crossbar or a
+bank, and until a pending close and every flush have ended. Then, while the
+current or the next window holds data, it closes the current window and
+waits for the flush of that close and for the records inside the block.
+Records that the close releases, such as events that waited in a lane for a
+table, count as inside. When neither the current nor the next window holds
+data, the block sets STATUS.DRAIN_DONE and is idle. An enable accepted while
+a drain runs resumes and ends the drain, and DRAIN_DONE stays low.
 
 STATUS
 ~~~~~~
@@ -508,7 +510,9 @@ Bits   Name           Description
                       2 lateness not below length, 3 no source enabled, 4 overflow
 =====  =============  ===============================================================
 
-REFUSE clears on an accepted enable.
+REFUSE clears on an accepted enable. After reset, INIT_DONE, IDLE and both
+table states change in the same cycle, so no read shows INIT_DONE with a
+clearing table.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~
@@ -586,8 +590,8 @@ Requests that meet
   window. From the next cycle on, the same event time is late.
 * A force-close and a watermark close in the same cycle: one close, counted
   once in WINDOWS_CLOSED and not in FORCE_CLOSES.
-* A drain request while a close is pending: the drain waits for it and then
-  covers the windows open at that point.
+* A drain request while a close is pending: the drain waits for it and for
+  the records it releases, and then judges the windows as they are then.
 
 Reset
 -----
