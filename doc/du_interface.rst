@@ -195,12 +195,11 @@ rules differ:
   queue, the crossbar or a bank pipeline. An event that reaches the end of
   its lane during the skip cancels it. A skip therefore never starts while
   a flush owns a parity.
-* A drain first waits until no record is left inside the counter (ports,
-  user hash, lanes, queues, crossbar and banks), so that no event of a
-  drained window arrives after the drain has judged it. It then closes the
-  current window if the current or the next window holds data, then the next
-  window if it holds data, and flushes each. A drain of a counter without
-  data closes nothing and sets DRAIN_DONE.
+* A drain first waits until no record accepted before the disable is left
+  in a port, the user hash, a lane, a queue, the crossbar or a bank, and
+  until a pending close and every flush have ended. It then closes windows
+  as in Gigha-TWA, and a record in the user hash counts as inside the
+  counter.
 * A window without data is closed and flushed like any other, and its flush
   writes only the window-end record.
 
@@ -297,6 +296,9 @@ Bits      Field
 255:208   start time of the window, or of the first window skipped
 ========  ======================================================================
 
+The number of windows covered saturates at 2^32 - 1, and window indices are
+modulo 2^32.
+
 Order of records
 ~~~~~~~~~~~~~~~~
 
@@ -344,9 +346,9 @@ each, and the crossbar and bank pipelines).
 Registers
 ---------
 
-The register port, address decoding, byte strobes, SLVERR for unmapped
-addresses and read-only registers, and 48-bit reads follow the Gigha-TWA
-interface specification, section Registers.
+The register port, address decoding, byte strobes, bits outside the fields,
+SLVERR for unmapped addresses and read-only registers, and 48-bit reads
+follow the Gigha-TWA interface specification, section Registers.
 
 ============  ==================  ======  ==========  ================================================
 Offset        Name                Access  Reset       Description
@@ -412,7 +414,8 @@ Bits   Name           Description
 
 Writing ENABLE from 0 to 1 is refused with SLVERR for the reasons of
 Gigha-TWA (section CTRL), and also when ``TYPE_SEL`` is zero. REFUSE shows
-the first reason in the order of the table and clears on an accepted enable.
+the first reason in the order of the table. Bits 10:0 follow the rules of
+Gigha-TWA (section STATUS), with the parity states read as its table states.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~
@@ -499,9 +502,10 @@ Requests that meet
 * The walk and the updates: the walk owns the RAM ports of the closed
   parity, and updates use only the open parities, so they never meet.
 * A record arriving in the cycle of a close, a force-close with a watermark
-  close, a counter increment with CTRL.CLEAR_COUNT, a configuration write
-  with an enable, a read with a write, and a drain request while a close is
-  pending: as in Gigha-TWA (section Requests that meet).
+  close, watermarks of one source on several lanes in one cycle, a counter
+  increment with CTRL.CLEAR_COUNT, a configuration write with an enable, a
+  read with a write, and a drain request while a close is pending: as in
+  Gigha-TWA (section Requests that meet).
 
 Reset
 -----
