@@ -125,7 +125,10 @@ Step  Condition                                                        Counter
 Rows 1 to 9 drop a record with no other effect: it neither force-closes a
 window nor changes a watermark. Every record, watermarks included, passes
 the five stages of the user hash before the classifier, so the close
-latency of Gigha-TWA (section Close latency) grows by those stages. A close
+latency of Gigha-TWA (section Close latency) grows by those stages. Each
+stage also holds a record while the lane behind it waits, so a port of the
+counter can take up to nine more beats after one of its lanes stops, not
+four as in Gigha-TWA. A close
 caused by the watermark rule happens within 232 cycles of the port
 accepting the watermark record that completes it, and an event accepted
 within 232 cycles before a close may be counted or dropped as late. Rows 10 to 12 are the window classes of
