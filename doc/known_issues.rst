@@ -77,7 +77,8 @@ Distinct-user counter
   macro rows. Registering that address would need one more forwarding stage
   in the bank.
 - The user hash holds 160 flops per stage and 800 per lane, 3,200 in all,
-  above the plan's 2,000. The block's 25,641 flops are well within 45,000.
+  against the 2,000 that the flop budget of the design gave the four lanes.
+  The block's 25,641 flops are well within 45,000.
 - With the export bit set, every campaign of a window with data is exported,
   7,168 export records per window, also for campaigns without events. The
   walk cannot know that a campaign is empty before its last read, and the
@@ -105,7 +106,8 @@ Features not built
 
 - The time-decayed duplicate-click filter is not built. It is an in-line
   companion block that passes both ingest streams on, beat for beat, with
-  duplicate clicks removed or marked.
+  duplicate clicks removed or marked. It is the last companion block of the
+  family, and no specification, RTL or test of it exists in this release.
 
 Failing tests
 -------------
