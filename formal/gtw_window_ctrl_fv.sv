@@ -45,6 +45,7 @@ module gtw_window_ctrl_fv
   logic                       wm_cause;
   logic                       force_cause;
   logic                       drain_cause;
+  logic                       holds;
   logic                       closed;
 
   // History
@@ -64,7 +65,9 @@ module gtw_window_ctrl_fv
   logic       [WINDOW_W-1:0]  force_index_r;
   logic                       drain_cause_r;
   logic                       drain_seen_r;
-  logic       [WINDOW_W-1:0]  drain_first_r;
+  logic                       drain_done_r;
+  logic                       holds_r;
+  logic                       bounds_valid_r;
   logic       [TIME_W-1:0]    prev_far_end_r;
   logic       [TIME_W-1:0]    prev_far_next_r;
   logic       [TIME_W-1:0]    prev_window_len_r;
@@ -150,8 +153,8 @@ module gtw_window_ctrl_fv
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == bounds.cur_index);
     end
-    drain_cause = drain_seen_r && !drain_done
-        && ((bounds.cur_index == drain_first_r) || (bounds.cur_index == drain_first_r + 1'b1));
+    holds = (i_table_live != '0) || (i_parity_busy != '0) || (busy_r != '0);
+    drain_cause = drain_seen_r && !drain_done && holds;
     closed = steady_r && (bounds.cur_index != bounds_r.cur_index) && !cnt_skip && !tracker_restart;
   end
 
@@ -162,6 +165,7 @@ module gtw_window_ctrl_fv
       steady_rr <= 1'b0;
       enable_r <= 1'b0;
       drain_seen_r <= 1'b0;
+      busy_r <= '0;
     end else begin
       steady_r <= 1'b1;
       steady_rr <= steady_r;
@@ -171,22 +175,22 @@ module gtw_window_ctrl_fv
       end else if (i_drain_req) begin
         drain_seen_r <= 1'b1;
       end
-    end
-    if (i_drain_req) begin
-      drain_first_r <= bounds.cur_index;
+      busy_r <= i_parity_busy;
     end
     cfg_r <= i_cfg;
     restart_r <= tracker_restart;
     eff_wm_r <= i_eff_wm;
     bounds_r <= bounds;
     table_state_r <= table_state;
-    busy_r <= i_parity_busy;
     busy_rr <= busy_r;
     wm_cause_r <= wm_cause;
     force_cause_r <= force_cause;
     force_cause_rr <= force_cause_r;
     force_index_r <= bounds_r.cur_index;
     drain_cause_r <= drain_cause;
+    drain_done_r <= drain_done;
+    holds_r <= holds;
+    bounds_valid_r <= u_dut.bounds_valid_r;
     prev_far_end_r <= u_dut.far_end_r;
     prev_far_next_r <= u_dut.far_next_r;
     prev_window_len_r <= u_dut.window_len_r;
@@ -207,6 +211,13 @@ module gtw_window_ctrl_fv
       assert (bounds.cur_start == bounds_r.next_start);
       assert (bounds.next_start == bounds_r.next_end);
       assert (bounds.next_end == bounds_r.far_end);
+    end
+  end
+
+  // Check that a drain ends only when neither open window holds data
+  always_comb begin
+    if (i_rst_n && steady_r && drain_done && !drain_done_r) begin
+      assert (!holds_r || !bounds_valid_r);
     end
   end
 
@@ -293,10 +304,7 @@ module gtw_window_ctrl_fv
             == (u_dut.flush_busy_r && u_dut.flush_kind_scan_r && (u_dut.flush_parity_r == 1'(p))));
       end
       assert (u_dut.drain_active_r == (drain_seen_r && !drain_done));
-      if (u_dut.drain_active_r) begin
-        assert (u_dut.drain_first_r == drain_first_r);
-        assert (u_dut.drain_last_r == drain_first_r + 1'b1);
-      end
+      assert (u_dut.busy_prev_r == busy_r);
     end
   end
 

@@ -14,6 +14,7 @@ module gtw_window_ctrl_props
   input logic [TIME_W-1:0]                  i_eff_wm,
   input logic [NUM_LANES-1:0]               i_force_req,
   input logic [NUM_LANES-1:0][WINDOW_W-1:0] i_force_window,
+  input logic [1:0]                         i_table_live,
   input logic [1:0]                         i_parity_busy,
   input bounds_t                            o_bounds,
   input logic [1:0][1:0]                    o_table_state,
@@ -27,7 +28,7 @@ module gtw_window_ctrl_props
   logic                steady_r;
   logic [TIME_W-1:0]   lateness_r;
   logic                drain_seen_r;
-  logic [WINDOW_W-1:0] drain_first_r;
+  logic [1:0]          busy_r;
   logic                wm_cause;
   logic                force_cause;
   logic                drain_cause;
@@ -42,11 +43,12 @@ module gtw_window_ctrl_props
     end
   end
 
-  // Remember the windows open at the last drain request
+  // Remember whether a drain runs and the busy flags of the last cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       steady_r <= 1'b0;
       drain_seen_r <= 1'b0;
+      busy_r <= '0;
     end else begin
       steady_r <= 1'b1;
       if (i_enable_set) begin
@@ -54,9 +56,7 @@ module gtw_window_ctrl_props
       end else if (i_drain_req) begin
         drain_seen_r <= 1'b1;
       end
-    end
-    if (i_drain_req) begin
-      drain_first_r <= o_bounds.cur_index;
+      busy_r <= i_parity_busy;
     end
     index_r <= o_bounds.cur_index;
     table_state_r <= o_table_state;
@@ -69,8 +69,8 @@ module gtw_window_ctrl_props
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == o_bounds.cur_index);
     end
-    drain_cause = drain_seen_r && !o_drain_done
-        && ((o_bounds.cur_index == drain_first_r) || (o_bounds.cur_index == drain_first_r + 1'b1));
+    // A drain step closes the current window while either open window holds data
+    drain_cause = drain_seen_r && !o_drain_done && ((i_table_live != '0) || (i_parity_busy != '0) || (busy_r != '0));
   end
 
   // Recognize a close by the boundary shift
@@ -126,6 +126,7 @@ bind gtw_window_ctrl gtw_window_ctrl_props #(
   .i_eff_wm         (i_eff_wm),
   .i_force_req      (i_force_req),
   .i_force_window   (i_force_window),
+  .i_table_live     (i_table_live),
   .i_parity_busy    (i_parity_busy),
   .o_bounds         (o_bounds),
   .o_table_state    (o_table_state),

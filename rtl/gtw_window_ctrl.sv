@@ -168,10 +168,6 @@ module gtw_window_ctrl
   logic                         drain_active_nxt;
   logic                         drain_done_r;
   logic                         drain_done_nxt;
-  logic         [ WINDOW_W-1:0] drain_first_r;
-  logic         [ WINDOW_W-1:0] drain_first_nxt;
-  logic         [ WINDOW_W-1:0] drain_last_r;
-  logic         [ WINDOW_W-1:0] drain_last_nxt;
   logic         [ SETTLE_W-1:0] settle_r;
   logic         [ SETTLE_W-1:0] settle_nxt;
   logic                         drain_ready;
@@ -250,10 +246,10 @@ module gtw_window_ctrl
     // drain has judged it empty.
     drain_ready = both_open && !flush_busy_r && (load_state_r == LOAD_IDLE) && (skip_state_r == SKIP_IDLE)
         && !i_enable_set && !i_pipeline_busy;
+    // Each drain step judges the windows open at that point, so records that a pending close let in
+    // after the request are still closed in. A step closes only while a table holds data.
     drain_step = drain_active_r && drain_ready && (settle_r == DRAIN_SETTLE);
-    drain_rule = drain_step && bounds_valid_r
-        && (((cur_index_r == drain_first_r) && (holds_cur || holds_next))
-            || ((cur_index_r == drain_last_r) && holds_cur));
+    drain_rule = drain_step && bounds_valid_r && (holds_cur || holds_next);
 
     close_cause = settled && (wm_rule || force_rule || drain_rule);
     // Skip while disabled too, or a drain behind a far watermark closes empty windows one flush at a time
@@ -402,12 +398,10 @@ module gtw_window_ctrl
     end
   end
 
-  // Step the drain through the windows open at the request
+  // Step the drain until neither open window holds data
   always_comb begin
     drain_active_nxt = drain_active_r;
     drain_done_nxt = drain_done_r;
-    drain_first_nxt = drain_first_r;
-    drain_last_nxt = drain_last_r;
     settle_nxt = '0;
     if (drain_active_r && drain_ready && !close) begin
       settle_nxt = (settle_r == DRAIN_SETTLE) ? settle_r : settle_r + 1'b1;
@@ -419,8 +413,6 @@ module gtw_window_ctrl
     end else if (i_drain_req) begin
       drain_active_nxt = 1'b1;
       drain_done_nxt = 1'b0;
-      drain_first_nxt = cur_index_r;
-      drain_last_nxt = next_index_r;
       settle_nxt = '0;
     end else if (drain_finish) begin
       drain_active_nxt = 1'b0;
@@ -615,8 +607,6 @@ module gtw_window_ctrl
     flush_window_r <= flush_window_nxt;
     flush_window_start_r <= flush_window_start_nxt;
     flush_covered_r <= flush_covered_nxt;
-    drain_first_r <= drain_first_nxt;
-    drain_last_r <= drain_last_nxt;
     skip_base_r <= skip_base_nxt;
     skip_base_less_r <= skip_base_less_nxt;
     dividend_r <= dividend_nxt;
