@@ -37,6 +37,8 @@ module gtw_window_ctrl_fv
   logic       [1:0][1:0]      table_state;
   logic                       ingest_open;
   logic                       tracker_restart;
+  logic                       init_done;
+  logic                       idle;
   logic                       drain_done;
   logic                       cnt_closed;
   logic                       cnt_skip;
@@ -99,7 +101,8 @@ module gtw_window_ctrl_fv
     .o_freeze               (),
     .o_ingest_open          (ingest_open),
     .o_tracker_restart      (tracker_restart),
-    .o_idle                 (),
+    .o_init_done            (init_done),
+    .o_idle                 (idle),
     .o_drain_done           (drain_done),
     .o_flush_start          (),
     .o_flush_parity         (),
@@ -218,6 +221,14 @@ module gtw_window_ctrl_fv
   always_comb begin
     if (i_rst_n && steady_r && drain_done && !drain_done_r) begin
       assert (!holds_r || !bounds_valid_r);
+    end
+  end
+
+  // Check that the clear shows as done exactly while no table clears, and idle only after it
+  always_comb begin
+    if (i_rst_n && steady_r) begin
+      assert (init_done == (table_state[0] != TABLE_CLEARING));
+      assert (!idle || init_done);
     end
   end
 

@@ -20,6 +20,8 @@ module gtw_window_ctrl_props
   input logic [1:0][1:0]                    o_table_state,
   input logic                               o_ingest_open,
   input logic                               o_tracker_restart,
+  input logic                               o_init_done,
+  input logic                               o_idle,
   input logic                               o_drain_done,
   input logic                               o_cnt_closed,
   input logic                               o_cnt_skip
@@ -101,6 +103,12 @@ module gtw_window_ctrl_props
       && (o_bounds.next_start == $past(o_bounds.next_end))
       && (o_bounds.next_end == $past(o_bounds.far_end)));
 
+  a_init_done_tables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_done == ((o_table_state[0] != TABLE_CLEARING) && (o_table_state[1] != TABLE_CLEARING)));
+  a_idle_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> o_init_done);
+
   a_ingest_closed_at_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable_set |-> !o_ingest_open);
 
@@ -132,6 +140,8 @@ bind gtw_window_ctrl gtw_window_ctrl_props #(
   .o_table_state    (o_table_state),
   .o_ingest_open    (o_ingest_open),
   .o_tracker_restart(o_tracker_restart),
+  .o_init_done      (o_init_done),
+  .o_idle           (o_idle),
   .o_drain_done     (o_drain_done),
   .o_cnt_closed     (o_cnt_closed),
   .o_cnt_skip       (o_cnt_skip)

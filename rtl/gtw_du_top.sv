@@ -77,6 +77,7 @@ module gtw_du_top
   logic                                       freeze;
   logic                                       ingest_open;
   logic                                       tracker_restart;
+  logic                                       ctrl_init_done;
   logic                                       ctrl_idle;
   logic                                       drain_done;
   logic                                       flush_start;
@@ -380,6 +381,7 @@ module gtw_du_top
     .o_freeze                (freeze),
     .o_ingest_open           (ingest_open),
     .o_tracker_restart       (tracker_restart),
+    .o_init_done             (ctrl_init_done),
     .o_idle                  (ctrl_idle),
     .o_drain_done            (drain_done),
     .o_flush_start           (flush_start),
@@ -468,7 +470,7 @@ module gtw_du_top
     .o_drain_req     (drain_req),
     .o_type_sel      (type_sel),
     .o_export        (export_en),
-    .i_init_done     (init_done),
+    .i_init_done     (ctrl_init_done),
     .i_idle          (ctrl_idle),
     .i_drain_done    (drain_done),
     .i_has_data      (|table_live),

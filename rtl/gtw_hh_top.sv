@@ -78,6 +78,7 @@ module gtw_hh_top
   logic                                       freeze;
   logic                                       ingest_open;
   logic                                       tracker_restart;
+  logic                                       ctrl_init_done;
   logic                                       ctrl_idle;
   logic                                       drain_done;
   logic                                       flush_start;
@@ -375,6 +376,7 @@ module gtw_hh_top
     .o_freeze                (freeze),
     .o_ingest_open           (ingest_open),
     .o_tracker_restart       (tracker_restart),
+    .o_init_done             (ctrl_init_done),
     .o_idle                  (ctrl_idle),
     .o_drain_done            (drain_done),
     .o_flush_start           (flush_start),
@@ -479,7 +481,7 @@ module gtw_hh_top
     .o_threshold         (threshold),
     .o_topk              (topk),
     .o_threshold_lowered (threshold_lowered),
-    .i_init_done         (init_done),
+    .i_init_done         (ctrl_init_done),
     .i_idle              (ctrl_idle),
     .i_drain_done        (drain_done),
     .i_has_data          (|has_data),

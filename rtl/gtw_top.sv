@@ -75,6 +75,7 @@ module gtw_top
   logic                                       freeze;
   logic                                       ingest_open;
   logic                                       tracker_restart;
+  logic                                       ctrl_init_done;
   logic                                       ctrl_idle;
   logic                                       drain_done;
   logic                                       flush_start;
@@ -368,6 +369,7 @@ module gtw_top
     .o_freeze                (freeze),
     .o_ingest_open           (ingest_open),
     .o_tracker_restart       (tracker_restart),
+    .o_init_done             (ctrl_init_done),
     .o_idle                  (ctrl_idle),
     .o_drain_done            (drain_done),
     .o_flush_start           (flush_start),
@@ -491,7 +493,7 @@ module gtw_top
     .o_enable          (enable),
     .o_enable_set      (enable_set),
     .o_drain_req       (drain_req),
-    .i_init_done       (init_done),
+    .i_init_done       (ctrl_init_done),
     .i_idle            (ctrl_idle),
     .i_drain_done      (drain_done),
     .i_table_state     (table_state),

@@ -32,6 +32,7 @@ module gtw_window_ctrl
     output logic                                  o_freeze,
     output logic                                  o_ingest_open,
     output logic                                  o_tracker_restart,
+    output logic                                  o_init_done,
     output logic                                  o_idle,
     output logic                                  o_drain_done,
     output logic                                  o_flush_start,
@@ -130,6 +131,7 @@ module gtw_window_ctrl
   logic                         drain_parity;
   logic                         both_open;
   logic                         clearing;
+  logic                         opening;
   logic                         settled;
   logic                         tables_empty;
   logic                         holds_cur;
@@ -223,6 +225,7 @@ module gtw_window_ctrl
     drain_parity = closed_index_r[0];
     both_open = (state_r[0] == TABLE_OPEN) && (state_r[1] == TABLE_OPEN);
     clearing = (state_r[0] == TABLE_CLEARING) || (state_r[1] == TABLE_CLEARING);
+    opening = clearing && i_init_done;
     settled = bounds_valid_r && (load_state_r == LOAD_IDLE) && (skip_state_r == SKIP_IDLE) && !i_enable_set;
     tables_empty = (i_table_live == '0) && (i_parity_busy == '0);
     holds_cur = i_table_live[cur_parity] || i_parity_busy[cur_parity] || busy_prev_r[cur_parity];
@@ -350,7 +353,7 @@ module gtw_window_ctrl
     release_nxt = '0;
     quiet_nxt   = (state_r[drain_parity] == TABLE_DRAINING) && !i_parity_busy[drain_parity];
 
-    if (clearing && i_init_done) begin
+    if (opening) begin
       state_nxt[0] = TABLE_OPEN;
       state_nxt[1] = TABLE_OPEN;
     end
@@ -500,7 +503,7 @@ module gtw_window_ctrl
   // Hold the lanes around the commit and while boundaries are rebuilt
   always_comb begin
     freeze_nxt = (skip_state_nxt == SKIP_FREEZE) || (skip_state_nxt == SKIP_CHECK) || (load_state_nxt != LOAD_IDLE);
-    idle_nxt = both_open && (i_table_live == '0) && !i_pipeline_busy && !flush_busy_r && !close_cause
+    idle_nxt = (both_open || opening) && (i_table_live == '0) && !i_pipeline_busy && !flush_busy_r && !close_cause
         && (skip_state_r == SKIP_IDLE) && !i_enable_set && !i_drain_req;
   end
 
@@ -644,6 +647,8 @@ module gtw_window_ctrl
   // enable from idle reloads them in the next cycle.
   assign o_ingest_open = i_enable && !i_enable_set && !clearing && bounds_valid_r && (load_state_r == LOAD_IDLE);
   assign o_tracker_restart = tracker_restart_r;
+  // Show the clear as done in the cycle the tables open, together with IDLE
+  assign o_init_done = !clearing;
   assign o_idle = idle_r;
   assign o_drain_done = drain_done_r;
   assign o_flush_start = flush_start_r;

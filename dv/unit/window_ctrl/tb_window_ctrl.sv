@@ -38,6 +38,7 @@ module tb_window_ctrl;
   logic                                  freeze;
   logic                                  ingest_open;
   logic                                  tracker_restart;
+  logic                                  status_init_done;
   logic                                  idle;
   logic                                  drain_done;
   logic                                  flush_start;
@@ -76,6 +77,7 @@ module tb_window_ctrl;
       .o_freeze               (freeze),
       .o_ingest_open          (ingest_open),
       .o_tracker_restart      (tracker_restart),
+      .o_init_done            (status_init_done),
       .o_idle                 (idle),
       .o_drain_done           (drain_done),
       .o_flush_start          (flush_start),
@@ -365,6 +367,9 @@ module tb_window_ctrl;
     if (!init_done && (state[0] != TABLE_CLEARING || state[1] != TABLE_CLEARING)) begin
       fail("a table left clearing before the clear was done");
     end
+    if (status_init_done != (state[0] != TABLE_CLEARING && state[1] != TABLE_CLEARING)) begin
+      fail($sformatf("init done %b with table states %0d %0d", status_init_done, state[0], state[1]));
+    end
     if ((state[0] == TABLE_CLEARING || state[1] == TABLE_CLEARING) && ingest_open) begin
       fail("ingest open while clearing");
     end
@@ -540,8 +545,8 @@ module tb_window_ctrl;
       end
     end
 
-    // Idle must only be reported when everything is empty
-    if (idle && !prev_idle_ok) begin
+    // Idle must only be reported when everything is empty, and may rise as the tables open
+    if (idle && !(prev_idle_ok && table_open == 2'b11)) begin
       fail("idle reported with work outstanding");
     end
 
@@ -671,6 +676,9 @@ module tb_window_ctrl;
     if (rst_n) begin
       observe();
       model_step();
+    end else begin
+      prev_state[0] = TABLE_CLEARING;
+      prev_state[1] = TABLE_CLEARING;
     end
 
     // What the unit samples at the next edge
@@ -685,8 +693,8 @@ module tb_window_ctrl;
     force_win_hist[0] = force_window;
     drain_hist[0] = drain_open;
 
-    // Idle needs both tables open and empty, no flush and nothing in the pipeline; a boundary load may run
-    prev_idle_ok = table_open == 2'b11 && !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
+    // Idle needs both tables empty, no flush and nothing in the pipeline; a boundary load may run
+    prev_idle_ok = !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
         && (pending.size() == 0) && (enq_requests.size() == 0) && !scan_busy;
 
     // Decide a load on enable the way the registers see it
@@ -798,10 +806,41 @@ module tb_window_ctrl;
     cfg.lateness = lateness;
   endtask
 
+  // After reset the clear shows as done, the tables open and idle rises in one cycle
+  task automatic test_status_after_reset();
+    int unsigned count;
+    $display("[%0d] status after reset", cycle);
+    rst_n = 1'b0;
+    step_cycles(4);
+    rst_n = 1'b1;
+    step_cycles(INIT_CYCLES);
+    init_done = 1'b1;
+    for (count = 0; table_state[0] == TABLE_CLEARING || table_state[1] == TABLE_CLEARING; count++) begin
+      if (status_init_done || idle) begin
+        fail($sformatf("init done %b, idle %b while the tables clear", status_init_done, idle));
+      end
+      if (count > 4) begin
+        fail("tables did not open after the clear");
+        break;
+      end
+      step_cycles(1);
+    end
+    $display("  tables open %0d cycles after the clear, init done %b, idle %b", count, status_init_done, idle);
+    for (count = 0; count < 20; count++) begin
+      if (!status_init_done || !idle || table_open != 2'b11) begin
+        fail($sformatf("idle block after the clear shows init done %b, idle %b, tables open %b", status_init_done,
+                       idle, table_open));
+        break;
+      end
+      step_cycles(1);
+    end
+  endtask
+
   // Reset, a clear with an early enable, and the first load
   task automatic test_reset_and_load();
     $display("[%0d] reset, clear and load", cycle);
     rst_n = 1'b0;
+    init_done = 1'b0;
     step_cycles(4);
     rst_n = 1'b1;
     step_cycles(1);
@@ -1356,6 +1395,7 @@ module tb_window_ctrl;
     flushes_scan = 0;
     flushes_end = 0;
 
+    test_status_after_reset();
     test_reset_and_load();
     test_close_causes();
     test_pending_close();
