@@ -1264,6 +1264,82 @@ module tb_window_ctrl;
     configure(48'd1, 48'd7, 48'd3);
   endtask
 
+  // A drain request while a force-close waits for a flush. The records behind the force-close reach
+  // their table only after the request, and the drain must still count them.
+  task automatic test_drain_behind_force();
+    longint unsigned window;
+    int unsigned closes_before;
+    int unsigned scans_before;
+    int unsigned count;
+    bit released;
+    $display("[%0d] drain behind a pending force-close", cycle);
+    scan_delay_min = 300;
+    scan_delay_max = 300;
+    wait_tables_open();
+    window = abs_index;
+    closes_before = closes;
+    scans_before = flushes_scan;
+
+    // Close a window with data in both open windows
+    enqueue(0, 2);
+    enqueue(1, 2);
+    set_eff(threshold_of(window));
+    wait_index(window + 1, "close ahead of the force-close");
+    step_cycles(20);
+
+    // Records of window + 3 wait in a lane and ask for the close of window + 1
+    extra_busy = 1'b1;
+    force_window[0] = WINDOW_W'(window + 1);
+    force_req[0] = 1'b1;
+    step_cycles(5);
+    enable = 1'b0;
+    step_cycles(4);
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+
+    // Once window + 1 closes, the records are next and wait for their table
+    released = 1'b0;
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000) begin
+        fail("drain behind a force-close never finished");
+        break;
+      end
+      if (!released && abs_index == window + 2) begin
+        force_req[0] = 1'b0;
+        repeat (4) enq_requests.push_back(1);
+        extra_busy = 1'b0;
+        released = 1'b1;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+    if (!released) begin
+      fail("the force-close did not happen");
+    end
+
+    // Window + 2 closes for the data of its next window, then window + 3 for its own
+    if (closes - closes_before != 4 || flushes_scan - scans_before != 4) begin
+      fail($sformatf("drain behind a force-close: %0d closes and %0d flushes, expected 4", closes - closes_before,
+                     flushes_scan - scans_before));
+    end
+    expect_index(window + 4, "drain behind a force-close");
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11 || flights.size() != 0 || pending.size() != 0
+        || enq_requests.size() != 0) begin
+      fail("drain behind a force-close done with data left");
+    end
+    step_cycles(2);
+    if (!idle) begin
+      fail("not idle after the drain behind a force-close");
+    end
+    $display("  drained through window %0d", abs_index - 1);
+    scan_delay_min = 10;
+    scan_delay_max = 60;
+    pulse_enable();
+    wait_until_open();
+  endtask
+
   // Random traffic, watermarks, force requests, flush delays and drains
   task automatic test_random();
     longint unsigned jump;
@@ -1403,6 +1479,7 @@ module tb_window_ctrl;
     test_drain();
     test_enable();
     test_random();
+    test_drain_behind_force();
 
     $display(
         "MEASURED window_closes %0d forced %0d skips %0d scan_flushes %0d end_only_flushes %0d",
