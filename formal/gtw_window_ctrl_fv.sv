@@ -115,6 +115,17 @@ module gtw_window_ctrl_fv
     .o_cnt_skip             (cnt_skip)
   );
 
+  // Add two times, holding at all ones past the top of the range
+  function automatic logic [TIME_W-1:0] saturating_sum(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? '1 : sum[TIME_W-1:0];
+  endfunction
+
+  function automatic logic ordered(input logic [TIME_W-1:0] lower, input logic [TIME_W-1:0] upper);
+    return (lower < upper) || ((lower == '1) && (upper == '1));
+  endfunction
+
   // Start in reset
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -151,7 +162,7 @@ module gtw_window_ctrl_fv
 
   // Evaluate the close causes
   always_comb begin
-    wm_cause = i_eff_wm >= bounds.next_start + i_cfg.lateness;
+    wm_cause = i_eff_wm >= saturating_sum(bounds.next_start, i_cfg.lateness);
     force_cause = 1'b0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == bounds.cur_index);
@@ -224,6 +235,17 @@ module gtw_window_ctrl_fv
     end
   end
 
+  // Check that the boundaries rise until they are held at all ones
+  always_comb begin
+    if (i_rst_n && u_dut.bounds_valid_r && (u_dut.load_state_r == LOAD_IDLE)) begin
+      assert (ordered(u_dut.cur_start_r, u_dut.next_start_r));
+      assert (ordered(u_dut.next_start_r, u_dut.next_end_r));
+      assert (ordered(u_dut.next_end_r, u_dut.far_end_r));
+      assert (ordered(u_dut.far_end_r, u_dut.far_next_r));
+      assert (ordered(u_dut.threshold_r, u_dut.threshold_next_r));
+    end
+  end
+
   // Check that the clear shows as done exactly while no table clears, and idle only after it
   always_comb begin
     if (i_rst_n && steady_r) begin
@@ -276,24 +298,24 @@ module gtw_window_ctrl_fv
         assert (u_dut.lateness_r == i_cfg.lateness);
       end
       if (settled || (u_dut.load_state_r inside {LOAD_NEXT_END, LOAD_FAR_END, LOAD_FAR_NEXT})) begin
-        assert (u_dut.next_start_r == u_dut.cur_start_r + i_cfg.window_len);
+        assert (u_dut.next_start_r == saturating_sum(u_dut.cur_start_r, i_cfg.window_len));
       end
       if (settled || (u_dut.load_state_r inside {LOAD_FAR_END, LOAD_FAR_NEXT})) begin
-        assert (u_dut.next_end_r == u_dut.next_start_r + i_cfg.window_len);
-        assert (u_dut.threshold_r == u_dut.next_start_r + i_cfg.lateness);
+        assert (u_dut.next_end_r == saturating_sum(u_dut.next_start_r, i_cfg.window_len));
+        assert (u_dut.threshold_r == saturating_sum(u_dut.next_start_r, i_cfg.lateness));
       end
       if (settled || (u_dut.load_state_r == LOAD_FAR_NEXT)) begin
-        assert (u_dut.far_end_r == u_dut.next_end_r + i_cfg.window_len);
-        assert (u_dut.threshold_next_r == u_dut.next_end_r + i_cfg.lateness);
+        assert (u_dut.far_end_r == saturating_sum(u_dut.next_end_r, i_cfg.window_len));
+        assert (u_dut.threshold_next_r == saturating_sum(u_dut.next_end_r, i_cfg.lateness));
       end
       if (settled) begin
-        assert (u_dut.far_next_r == u_dut.far_end_r + i_cfg.window_len);
+        assert (u_dut.far_next_r == saturating_sum(u_dut.far_end_r, i_cfg.window_len));
       end
-      assert (u_dut.after_far_next_r == prev_far_next_r + prev_window_len_r);
-      assert (u_dut.far_threshold_r == prev_far_end_r + prev_lateness_r);
+      assert (u_dut.after_far_next_r == saturating_sum(prev_far_next_r, prev_window_len_r));
+      assert (u_dut.far_threshold_r == saturating_sum(prev_far_end_r, prev_lateness_r));
       if (u_dut.close) begin
-        assert (u_dut.after_far_next_r == u_dut.far_next_r + i_cfg.window_len);
-        assert (u_dut.far_threshold_r == u_dut.far_end_r + i_cfg.lateness);
+        assert (u_dut.after_far_next_r == saturating_sum(u_dut.far_next_r, i_cfg.window_len));
+        assert (u_dut.far_threshold_r == saturating_sum(u_dut.far_end_r, i_cfg.lateness));
       end
       if (u_dut.skip_state_r >= SKIP_DIVIDE) begin
         assert (u_dut.skip_base_less_r == u_dut.skip_base_r - i_cfg.window_len);

@@ -45,6 +45,13 @@ module gtw_window_ctrl_props
     end
   end
 
+  // Add two times, holding at all ones past the top of the range
+  function automatic logic [TIME_W-1:0] saturating_sum(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? '1 : sum[TIME_W-1:0];
+  endfunction
+
   // Remember whether a drain runs and the busy flags of the last cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,7 +73,7 @@ module gtw_window_ctrl_props
 
   // Evaluate the close causes
   always_comb begin
-    wm_cause = i_eff_wm >= o_bounds.next_start + lateness_r;
+    wm_cause = i_eff_wm >= saturating_sum(o_bounds.next_start, lateness_r);
     force_cause = 1'b0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == o_bounds.cur_index);

@@ -50,6 +50,7 @@ module gtw_window_ctrl
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(TIME_W - 1);
   localparam int unsigned SETTLE_W = 2;
   localparam logic [SETTLE_W-1:0] DRAIN_SETTLE = SETTLE_W'(2);
+  localparam logic [TIME_W-1:0] TIME_MAX = '1;
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -219,6 +220,15 @@ module gtw_window_ctrl
   logic                         cnt_force_r;
   logic                         cnt_skip_r;
 
+  // A drain can leave the current window past the last window that can hold data, and the
+  // boundaries kept ahead of it can then pass 2^48. Such a boundary is held at all ones, which
+  // every legal time and watermark stays below, so each comparison against it stays exact.
+  function automatic logic [TIME_W-1:0] saturating_sum(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? TIME_MAX : sum[TIME_W-1:0];
+  endfunction
+
   // Summarize table and control state
   always_comb begin
     cur_parity = cur_index_r[0];
@@ -272,12 +282,12 @@ module gtw_window_ctrl
 
   // Form each boundary sum from registers
   always_comb begin
-    next_start_sum = cur_start_r + window_len_r;
-    next_end_sum = next_start_r + window_len_r;
-    threshold_sum = next_start_r + lateness_r;
-    far_end_sum = next_end_r + window_len_r;
-    threshold_next_sum = next_end_r + lateness_r;
-    far_next_sum = far_end_r + window_len_r;
+    next_start_sum = saturating_sum(cur_start_r, window_len_r);
+    next_end_sum = saturating_sum(next_start_r, window_len_r);
+    threshold_sum = saturating_sum(next_start_r, lateness_r);
+    far_end_sum = saturating_sum(next_end_r, window_len_r);
+    threshold_next_sum = saturating_sum(next_end_r, lateness_r);
+    far_next_sum = saturating_sum(far_end_r, window_len_r);
   end
 
   // Load, shift or commit the boundaries
@@ -591,8 +601,8 @@ module gtw_window_ctrl
   // Add ahead the sums that a close takes. No close comes in the cycle after far_end or far_next
   // changes, so they are current whenever one does.
   always_ff @(posedge i_clk) begin
-    after_far_next_r <= far_next_r + window_len_r;
-    far_threshold_r  <= far_end_r + lateness_r;
+    after_far_next_r <= saturating_sum(far_next_r, window_len_r);
+    far_threshold_r  <= saturating_sum(far_end_r, lateness_r);
   end
 
   // Keep the geometry of the loaded windows, whatever the registers hold later
@@ -666,6 +676,11 @@ module gtw_window_ctrl
     return (state == TABLE_DRAINING) || (state == TABLE_FLUSHING);
   endfunction
 
+  // Boundaries rise strictly until both are held at all ones
+  function automatic logic ordered(input logic [TIME_W-1:0] lower, input logic [TIME_W-1:0] upper);
+    return (lower < upper) || ((lower == TIME_MAX) && (upper == TIME_MAX));
+  endfunction
+
   a_close_other_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     close |-> (state_r[!cur_parity] == TABLE_OPEN) && (state_r[cur_parity] == TABLE_OPEN));
@@ -693,11 +708,11 @@ module gtw_window_ctrl
   a_bounds_increasing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bounds_valid_r && (load_state_r == LOAD_IDLE) |->
-      (cur_start_r < next_start_r) && (next_start_r < next_end_r) && (next_end_r < far_end_r)
-      && (far_end_r < far_next_r));
+      ordered(cur_start_r, next_start_r) && ordered(next_start_r, next_end_r) && ordered(next_end_r, far_end_r)
+      && ordered(far_end_r, far_next_r));
   a_threshold_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bounds_valid_r && (load_state_r == LOAD_IDLE) |-> threshold_r < threshold_next_r);
+    bounds_valid_r && (load_state_r == LOAD_IDLE) |-> ordered(threshold_r, threshold_next_r));
   a_commit_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_commit |-> o_freeze && $past(
       o_freeze
@@ -710,7 +725,8 @@ module gtw_window_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_release));
   a_close_sums_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close |-> (after_far_next_r == far_next_r + window_len_r) && (far_threshold_r == far_end_r + lateness_r));
+    close |-> (after_far_next_r == saturating_sum(far_next_r, window_len_r))
+      && (far_threshold_r == saturating_sum(far_end_r, lateness_r)));
   a_close_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !close);
   a_remainder_range :

@@ -12,6 +12,7 @@ module tb_window_ctrl;
   localparam int unsigned CLOSE_BOUND = 64;
   localparam int unsigned FLUSH_BOUND = 4;
   localparam int unsigned INIT_CYCLES = 60;
+  localparam longint unsigned RANGE_END = 64'd1 << TIME_W;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -179,6 +180,11 @@ module tb_window_ctrl;
 
   function automatic longint unsigned start_of(input longint unsigned window);
     return ref_origin + window * ref_len;
+  endfunction
+
+  // A boundary past the time range reads all ones
+  function automatic longint unsigned bound_of(input longint unsigned window);
+    return (start_of(window) >= RANGE_END) ? RANGE_END - 1 : start_of(window);
   endfunction
 
   function automatic longint unsigned threshold_of(input longint unsigned window);
@@ -421,13 +427,13 @@ module tb_window_ctrl;
       if (bounds.cur_index != WINDOW_W'(abs_index)) begin
         fail($sformatf("index %0d, reference %0d", bounds.cur_index, abs_index));
       end
-      if (bounds.cur_start != TIME_W'(start_of(
+      if (bounds.cur_start != TIME_W'(bound_of(
               abs_index
-          )) || bounds.next_start != TIME_W'(start_of(
+          )) || bounds.next_start != TIME_W'(bound_of(
               abs_index + 1
-          )) || bounds.next_end != TIME_W'(start_of(
+          )) || bounds.next_end != TIME_W'(bound_of(
               abs_index + 2
-          )) || bounds.far_end != TIME_W'(start_of(
+          )) || bounds.far_end != TIME_W'(bound_of(
               abs_index + 3
           ))) begin
         fail($sformatf(
@@ -493,7 +499,7 @@ module tb_window_ctrl;
         fail("flush command while the previous one is outstanding");
       end
       if (flush_scan) begin
-        if (flush_window != WINDOW_W'(abs_index - 1) || flush_window_start != TIME_W'(start_of(
+        if (flush_window != WINDOW_W'(abs_index - 1) || flush_window_start != TIME_W'(bound_of(
                 abs_index - 1
             )) || flush_windows_covered != 32'd1 || flush_parity != abs_index[0] ^ 1'b1) begin
           fail($sformatf("flush command for window %0d at %0d", flush_window, flush_window_start));
@@ -1340,6 +1346,69 @@ module tb_window_ctrl;
     wait_until_open();
   endtask
 
+  // Windows at the top of the time range. The boundaries kept ahead pass 2^48 and must read all ones,
+  // so that classification and the close rule stay exact.
+  task automatic test_top_of_range();
+    longint unsigned window;
+    int unsigned count;
+    $display("[%0d] top of the time range", cycle);
+    scan_delay_min = 10;
+    scan_delay_max = 40;
+    wait_tables_open();
+    run_drain(0, 0, -1, "drain before the top of the range");
+    configure(TIME_W'(RANGE_END - 9_007), 48'd1000, 48'd300);
+    pulse_enable();
+    wait_until_open();
+    expect_index(0, "load near the top of the range");
+
+    // Skip to window 4, then drain one record in window 4 and one in window 5
+    set_eff(RANGE_END - 4_001);
+    wait_index(4, "skip near the top of the range");
+    wait_tables_open();
+    run_drain(1, 1, 2, "drain near the top of the range");
+    expect_index(6, "drain near the top of the range");
+
+    // Land a record in each new current window, as a block does whose tables report data for later
+    // windows, until the current window starts past 2^48
+    live[abs_index[0]] = 1'b1;
+    content[abs_index[0]].push_back(abs_index);
+    window = abs_index;
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+    for (count = 0; abs_index < 11; count++) begin
+      if (count > 5000 || drain_done) begin
+        fail($sformatf("drain past the top of the range stopped at window %0d", abs_index));
+        break;
+      end
+      step_cycles(1);
+      if (abs_index != window && abs_index < 11) begin
+        window = abs_index;
+        live[abs_index[0]] = 1'b1;
+        content[abs_index[0]].push_back(abs_index);
+      end
+    end
+
+    // Resume while the last flush runs, with the watermark still at the top of the legal range
+    pulse_enable();
+    drain_open = 1'b0;
+    expect_index(11, "resume past the top of the range");
+    if (bounds.cur_start != '1 || bounds.far_end != '1) begin
+      fail($sformatf("boundaries past the range read %0h and %0h", bounds.cur_start, bounds.far_end));
+    end
+    hold_index(200, "resume past the top of the range");
+    $display("  current window %0d starts at %0h", abs_index, bounds.cur_start);
+
+    // Leave the range through a drain and a reload
+    wait_tables_open();
+    run_drain(0, 0, 0, "drain past the top of the range");
+    configure(48'd3_000_000, 48'd500, 48'd100);
+    pulse_enable();
+    wait_until_open();
+    expect_index(0, "reload after the top of the range");
+  endtask
+
   // Random traffic, watermarks, force requests, flush delays and drains
   task automatic test_random();
     longint unsigned jump;
@@ -1480,6 +1549,7 @@ module tb_window_ctrl;
     test_enable();
     test_random();
     test_drain_behind_force();
+    test_top_of_range();
 
     $display(
         "MEASURED window_closes %0d forced %0d skips %0d scan_flushes %0d end_only_flushes %0d",
