@@ -253,8 +253,12 @@ Window control (``gtw_window_ctrl``)
 
 Window control holds the current window index, the four boundaries, the close
 threshold ``next_start + lateness`` and the state of each parity table
-(``table_state_e``). After reset both tables are clearing until
-``i_init_done``. ``o_ingest_open`` is high while the block is enabled, the
+(``table_state_e``). After reset both tables are clearing, and they open
+together in the cycle after ``i_init_done`` rises. ``o_init_done`` is high
+while no table is clearing. Each register block shows it as
+STATUS.INIT_DONE and uses it to admit configuration writes, so INIT_DONE,
+the table states and IDLE change in the same cycle after reset.
+``o_ingest_open`` is high while the block is enabled, the
 clear has finished and no boundary load is in progress. It is low in every
 cycle with ``i_enable_set``, because the boundaries still read as valid in
 that cycle and an enable from idle starts to reload them only in the next.
@@ -262,7 +266,7 @@ that cycle and an enable from idle starts to reload them only in the next.
 A close of the current window needs the other table to be open, and is
 otherwise pending. Its causes are the watermark rule (``i_eff_wm`` at least
 the close threshold), a force-close request whose window equals the current
-index, and a drain. On a close the boundaries shift in one cycle, the far end
+index, and a drain step. On a close the boundaries shift in one cycle, the far end
 having been computed ahead, and the closed parity goes to draining. A
 draining table goes to flushing when ``i_parity_busy`` of its parity has
 been low for two consecutive cycles, and window control then pulses
@@ -273,7 +277,30 @@ The busy input of a parity is remembered for one cycle, so that a record
 moving between two stages is never missed, and the drain decides whether a
 window holds data only after two quiet cycles. The window length and the
 lateness are captured when the boundaries are loaded, so the open windows keep
-their geometry. ``o_idle`` is registered and is low while the tables clear.
+their geometry. ``o_idle`` is registered. It is low while the tables clear
+and can rise in the cycle they open.
+
+A drain request (``i_drain_req``) arrives only while the block is disabled,
+and the drain then runs in steps. A step waits until both tables are open,
+no flush, load or skip runs and ``i_pipeline_busy`` is low, and then for two
+more quiet cycles. It closes the current window if either table holds data
+(the live bit or a busy flag of its parity), and otherwise ends the drain
+and raises ``o_drain_done``. The drain keeps no windows from the request, so
+records that a pending close lets into a table after the request are
+drained too. Nothing enters a disabled block and each flush removes data
+(in the engine, the slot of the oldest pane), so the drain ends. In
+Gigha-TWA and the distinct-user counter it closes at most two windows once
+the last record has landed. An accepted enable ends a drain.
+
+Every boundary, the close thresholds and the sums added ahead for a close
+are formed by one 48-bit add whose carry selects all ones. A boundary that
+passes 2^48 therefore reads all ones. Legal event times and watermarks stay
+below ``2^48 - 4 * length``, so every classification and close compare
+against such a boundary gives the same result as the exact value. This matters
+after a drain, which can leave the current window past the last window that
+can hold data, and in the heavy-hitter engine, whose drain can close panes
+that start past 2^48. Their window start (CUR_START, and the start field of
+the window-end or report-end record) then reads all ones.
 
 Skip-ahead runs, enabled or not, when both tables are open and empty, nothing of either parity
 is in flight, and the effective watermark is at least ``next_end`` plus the
