@@ -1368,8 +1368,8 @@ module tb_window_ctrl;
     run_drain(1, 1, 2, "drain near the top of the range");
     expect_index(6, "drain near the top of the range");
 
-    // Land a record in each new current window, as a block does whose tables report data for later
-    // windows, until the current window starts past 2^48
+    // Land a record in each new current window, as the engine's slots keep data for later panes, so
+    // that the drain moves the current window past 2^48
     live[abs_index[0]] = 1'b1;
     content[abs_index[0]].push_back(abs_index);
     window = abs_index;
