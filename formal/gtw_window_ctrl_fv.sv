@@ -37,6 +37,8 @@ module gtw_window_ctrl_fv
   logic       [1:0][1:0]      table_state;
   logic                       ingest_open;
   logic                       tracker_restart;
+  logic                       init_done;
+  logic                       idle;
   logic                       drain_done;
   logic                       cnt_closed;
   logic                       cnt_skip;
@@ -45,6 +47,7 @@ module gtw_window_ctrl_fv
   logic                       wm_cause;
   logic                       force_cause;
   logic                       drain_cause;
+  logic                       holds;
   logic                       closed;
 
   // History
@@ -64,7 +67,9 @@ module gtw_window_ctrl_fv
   logic       [WINDOW_W-1:0]  force_index_r;
   logic                       drain_cause_r;
   logic                       drain_seen_r;
-  logic       [WINDOW_W-1:0]  drain_first_r;
+  logic                       drain_done_r;
+  logic                       holds_r;
+  logic                       bounds_valid_r;
   logic       [TIME_W-1:0]    prev_far_end_r;
   logic       [TIME_W-1:0]    prev_far_next_r;
   logic       [TIME_W-1:0]    prev_window_len_r;
@@ -96,7 +101,8 @@ module gtw_window_ctrl_fv
     .o_freeze               (),
     .o_ingest_open          (ingest_open),
     .o_tracker_restart      (tracker_restart),
-    .o_idle                 (),
+    .o_init_done            (init_done),
+    .o_idle                 (idle),
     .o_drain_done           (drain_done),
     .o_flush_start          (),
     .o_flush_parity         (),
@@ -108,6 +114,17 @@ module gtw_window_ctrl_fv
     .o_cnt_force            (),
     .o_cnt_skip             (cnt_skip)
   );
+
+  // Add two times, holding at all ones past the top of the range
+  function automatic logic [TIME_W-1:0] saturating_sum(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? '1 : sum[TIME_W-1:0];
+  endfunction
+
+  function automatic logic ordered(input logic [TIME_W-1:0] lower, input logic [TIME_W-1:0] upper);
+    return (lower < upper) || ((lower == '1) && (upper == '1));
+  endfunction
 
   // Start in reset
   always_ff @(posedge i_clk) begin
@@ -145,13 +162,13 @@ module gtw_window_ctrl_fv
 
   // Evaluate the close causes
   always_comb begin
-    wm_cause = i_eff_wm >= bounds.next_start + i_cfg.lateness;
+    wm_cause = i_eff_wm >= saturating_sum(bounds.next_start, i_cfg.lateness);
     force_cause = 1'b0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == bounds.cur_index);
     end
-    drain_cause = drain_seen_r && !drain_done
-        && ((bounds.cur_index == drain_first_r) || (bounds.cur_index == drain_first_r + 1'b1));
+    holds = (i_table_live != '0) || (i_parity_busy != '0) || (busy_r != '0);
+    drain_cause = drain_seen_r && !drain_done && holds;
     closed = steady_r && (bounds.cur_index != bounds_r.cur_index) && !cnt_skip && !tracker_restart;
   end
 
@@ -162,6 +179,7 @@ module gtw_window_ctrl_fv
       steady_rr <= 1'b0;
       enable_r <= 1'b0;
       drain_seen_r <= 1'b0;
+      busy_r <= '0;
     end else begin
       steady_r <= 1'b1;
       steady_rr <= steady_r;
@@ -171,22 +189,22 @@ module gtw_window_ctrl_fv
       end else if (i_drain_req) begin
         drain_seen_r <= 1'b1;
       end
-    end
-    if (i_drain_req) begin
-      drain_first_r <= bounds.cur_index;
+      busy_r <= i_parity_busy;
     end
     cfg_r <= i_cfg;
     restart_r <= tracker_restart;
     eff_wm_r <= i_eff_wm;
     bounds_r <= bounds;
     table_state_r <= table_state;
-    busy_r <= i_parity_busy;
     busy_rr <= busy_r;
     wm_cause_r <= wm_cause;
     force_cause_r <= force_cause;
     force_cause_rr <= force_cause_r;
     force_index_r <= bounds_r.cur_index;
     drain_cause_r <= drain_cause;
+    drain_done_r <= drain_done;
+    holds_r <= holds;
+    bounds_valid_r <= u_dut.bounds_valid_r;
     prev_far_end_r <= u_dut.far_end_r;
     prev_far_next_r <= u_dut.far_next_r;
     prev_window_len_r <= u_dut.window_len_r;
@@ -207,6 +225,32 @@ module gtw_window_ctrl_fv
       assert (bounds.cur_start == bounds_r.next_start);
       assert (bounds.next_start == bounds_r.next_end);
       assert (bounds.next_end == bounds_r.far_end);
+    end
+  end
+
+  // Check that a drain ends only when neither open window holds data
+  always_comb begin
+    if (i_rst_n && steady_r && drain_done && !drain_done_r) begin
+      assert (!holds_r || !bounds_valid_r);
+    end
+  end
+
+  // Check that the boundaries rise until they are held at all ones
+  always_comb begin
+    if (i_rst_n && u_dut.bounds_valid_r && (u_dut.load_state_r == LOAD_IDLE)) begin
+      assert (ordered(u_dut.cur_start_r, u_dut.next_start_r));
+      assert (ordered(u_dut.next_start_r, u_dut.next_end_r));
+      assert (ordered(u_dut.next_end_r, u_dut.far_end_r));
+      assert (ordered(u_dut.far_end_r, u_dut.far_next_r));
+      assert (ordered(u_dut.threshold_r, u_dut.threshold_next_r));
+    end
+  end
+
+  // Check that the clear shows as done exactly while no table clears, and idle only after it
+  always_comb begin
+    if (i_rst_n && steady_r) begin
+      assert (init_done == (table_state[0] != TABLE_CLEARING));
+      assert (!idle || init_done);
     end
   end
 
@@ -254,24 +298,24 @@ module gtw_window_ctrl_fv
         assert (u_dut.lateness_r == i_cfg.lateness);
       end
       if (settled || (u_dut.load_state_r inside {LOAD_NEXT_END, LOAD_FAR_END, LOAD_FAR_NEXT})) begin
-        assert (u_dut.next_start_r == u_dut.cur_start_r + i_cfg.window_len);
+        assert (u_dut.next_start_r == saturating_sum(u_dut.cur_start_r, i_cfg.window_len));
       end
       if (settled || (u_dut.load_state_r inside {LOAD_FAR_END, LOAD_FAR_NEXT})) begin
-        assert (u_dut.next_end_r == u_dut.next_start_r + i_cfg.window_len);
-        assert (u_dut.threshold_r == u_dut.next_start_r + i_cfg.lateness);
+        assert (u_dut.next_end_r == saturating_sum(u_dut.next_start_r, i_cfg.window_len));
+        assert (u_dut.threshold_r == saturating_sum(u_dut.next_start_r, i_cfg.lateness));
       end
       if (settled || (u_dut.load_state_r == LOAD_FAR_NEXT)) begin
-        assert (u_dut.far_end_r == u_dut.next_end_r + i_cfg.window_len);
-        assert (u_dut.threshold_next_r == u_dut.next_end_r + i_cfg.lateness);
+        assert (u_dut.far_end_r == saturating_sum(u_dut.next_end_r, i_cfg.window_len));
+        assert (u_dut.threshold_next_r == saturating_sum(u_dut.next_end_r, i_cfg.lateness));
       end
       if (settled) begin
-        assert (u_dut.far_next_r == u_dut.far_end_r + i_cfg.window_len);
+        assert (u_dut.far_next_r == saturating_sum(u_dut.far_end_r, i_cfg.window_len));
       end
-      assert (u_dut.after_far_next_r == prev_far_next_r + prev_window_len_r);
-      assert (u_dut.far_threshold_r == prev_far_end_r + prev_lateness_r);
+      assert (u_dut.after_far_next_r == saturating_sum(prev_far_next_r, prev_window_len_r));
+      assert (u_dut.far_threshold_r == saturating_sum(prev_far_end_r, prev_lateness_r));
       if (u_dut.close) begin
-        assert (u_dut.after_far_next_r == u_dut.far_next_r + i_cfg.window_len);
-        assert (u_dut.far_threshold_r == u_dut.far_end_r + i_cfg.lateness);
+        assert (u_dut.after_far_next_r == saturating_sum(u_dut.far_next_r, i_cfg.window_len));
+        assert (u_dut.far_threshold_r == saturating_sum(u_dut.far_end_r, i_cfg.lateness));
       end
       if (u_dut.skip_state_r >= SKIP_DIVIDE) begin
         assert (u_dut.skip_base_less_r == u_dut.skip_base_r - i_cfg.window_len);
@@ -293,10 +337,7 @@ module gtw_window_ctrl_fv
             == (u_dut.flush_busy_r && u_dut.flush_kind_scan_r && (u_dut.flush_parity_r == 1'(p))));
       end
       assert (u_dut.drain_active_r == (drain_seen_r && !drain_done));
-      if (u_dut.drain_active_r) begin
-        assert (u_dut.drain_first_r == drain_first_r);
-        assert (u_dut.drain_last_r == drain_first_r + 1'b1);
-      end
+      assert (u_dut.busy_prev_r == busy_r);
     end
   end
 

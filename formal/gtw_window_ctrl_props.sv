@@ -14,11 +14,14 @@ module gtw_window_ctrl_props
   input logic [TIME_W-1:0]                  i_eff_wm,
   input logic [NUM_LANES-1:0]               i_force_req,
   input logic [NUM_LANES-1:0][WINDOW_W-1:0] i_force_window,
+  input logic [1:0]                         i_table_live,
   input logic [1:0]                         i_parity_busy,
   input bounds_t                            o_bounds,
   input logic [1:0][1:0]                    o_table_state,
   input logic                               o_ingest_open,
   input logic                               o_tracker_restart,
+  input logic                               o_init_done,
+  input logic                               o_idle,
   input logic                               o_drain_done,
   input logic                               o_cnt_closed,
   input logic                               o_cnt_skip
@@ -27,7 +30,7 @@ module gtw_window_ctrl_props
   logic                steady_r;
   logic [TIME_W-1:0]   lateness_r;
   logic                drain_seen_r;
-  logic [WINDOW_W-1:0] drain_first_r;
+  logic [1:0]          busy_r;
   logic                wm_cause;
   logic                force_cause;
   logic                drain_cause;
@@ -42,11 +45,19 @@ module gtw_window_ctrl_props
     end
   end
 
-  // Remember the windows open at the last drain request
+  // Add two times, holding at all ones past the top of the range
+  function automatic logic [TIME_W-1:0] saturating_sum(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? '1 : sum[TIME_W-1:0];
+  endfunction
+
+  // Remember whether a drain runs and the busy flags of the last cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       steady_r <= 1'b0;
       drain_seen_r <= 1'b0;
+      busy_r <= '0;
     end else begin
       steady_r <= 1'b1;
       if (i_enable_set) begin
@@ -54,9 +65,7 @@ module gtw_window_ctrl_props
       end else if (i_drain_req) begin
         drain_seen_r <= 1'b1;
       end
-    end
-    if (i_drain_req) begin
-      drain_first_r <= o_bounds.cur_index;
+      busy_r <= i_parity_busy;
     end
     index_r <= o_bounds.cur_index;
     table_state_r <= o_table_state;
@@ -64,13 +73,13 @@ module gtw_window_ctrl_props
 
   // Evaluate the close causes
   always_comb begin
-    wm_cause = i_eff_wm >= o_bounds.next_start + lateness_r;
+    wm_cause = i_eff_wm >= saturating_sum(o_bounds.next_start, lateness_r);
     force_cause = 1'b0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       force_cause |= i_force_req[l] && (i_force_window[l] == o_bounds.cur_index);
     end
-    drain_cause = drain_seen_r && !o_drain_done
-        && ((o_bounds.cur_index == drain_first_r) || (o_bounds.cur_index == drain_first_r + 1'b1));
+    // A drain step closes the current window while either open window holds data
+    drain_cause = drain_seen_r && !o_drain_done && ((i_table_live != '0) || (i_parity_busy != '0) || (busy_r != '0));
   end
 
   // Recognize a close by the boundary shift
@@ -101,6 +110,12 @@ module gtw_window_ctrl_props
       && (o_bounds.next_start == $past(o_bounds.next_end))
       && (o_bounds.next_end == $past(o_bounds.far_end)));
 
+  a_init_done_tables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_done == ((o_table_state[0] != TABLE_CLEARING) && (o_table_state[1] != TABLE_CLEARING)));
+  a_idle_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> o_init_done);
+
   a_ingest_closed_at_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable_set |-> !o_ingest_open);
 
@@ -126,11 +141,14 @@ bind gtw_window_ctrl gtw_window_ctrl_props #(
   .i_eff_wm         (i_eff_wm),
   .i_force_req      (i_force_req),
   .i_force_window   (i_force_window),
+  .i_table_live     (i_table_live),
   .i_parity_busy    (i_parity_busy),
   .o_bounds         (o_bounds),
   .o_table_state    (o_table_state),
   .o_ingest_open    (o_ingest_open),
   .o_tracker_restart(o_tracker_restart),
+  .o_init_done      (o_init_done),
+  .o_idle           (o_idle),
   .o_drain_done     (o_drain_done),
   .o_cnt_closed     (o_cnt_closed),
   .o_cnt_skip       (o_cnt_skip)
