@@ -760,6 +760,10 @@ package gtw_tb_pkg;
     // lo_time[w] the first cycle the output proved it current
     longint cur_hi;
     longint cur_lo;
+
+    // Highest window that the close rule alone let be current, and where the last drain left the block
+    longint rule_hi;
+    longint drained_at;
     longint unsigned hi_time[$];
     longint unsigned lo_time[$];
     longint covered_upto;
@@ -839,6 +843,8 @@ package gtw_tb_pkg;
       eff_read = 0;
       cur_hi = 0;
       cur_lo = 0;
+      rule_hi = 0;
+      drained_at = 0;
       hi_time.delete();
       lo_time.delete();
       hi_time.push_back(cycle);
@@ -891,6 +897,11 @@ package gtw_tb_pkg;
         cur_hi++;
         hi_time.push_back(cycle);
       end
+    endfunction
+
+    function void raise_rule(longint window, longint unsigned cycle);
+      if (window > rule_hi) rule_hi = window;
+      raise_hi(window, cycle);
     endfunction
 
     function void raise_lo(longint window, longint unsigned cycle);
@@ -963,7 +974,7 @@ package gtw_tb_pkg;
       else if (any_maybe) candidate = maybe_max;
       else candidate = eff_hi;
       if (candidate > eff_hi) eff_hi = candidate;
-      if (eff_hi >= cfg.origin + cfg.lateness) raise_hi(cfg.window_of(eff_hi - cfg.lateness), cycle);
+      if (eff_hi >= cfg.origin + cfg.lateness) raise_rule(cfg.window_of(eff_hi - cfg.lateness), cycle);
     endfunction
 
     // Called once per cycle with the ports' TREADY state
@@ -985,6 +996,40 @@ package gtw_tb_pkg;
 
     function void note_drain(longint unsigned cycle);
       raise_hi(cur_hi + 2, cycle);
+    endfunction
+
+    // CUR_WINDOW read after DRAIN_DONE with the output quiet. The drain closes the current window as long as
+    // it or the next one holds data, records released by a close included, so it stops at the window after the
+    // last one with data. With no data left open it closes nothing, and the block stays where the close rule
+    // or the previous drain left it.
+    function void check_drained(longint window, string label);
+      longint last_data = -1;
+
+      // Windows with results or spills
+      foreach (tally[key]) begin
+        bit [63:0] key_bits = key;
+        longint data_window = longint'($signed(key_bits[63:32]));
+        if ((tally[key].results > 0 || tally[key].spill_events > 0) && data_window > last_data)
+          last_data = data_window;
+      end
+
+      // Events with no correction that could be neither late nor early, including those that never came out
+      foreach (events[index]) begin
+        event_t item = events[index];
+        if (item.status == STATUS_PENDING && item.window >= rule_hi && item.window <= lo_at(item.cycle) + 2 &&
+            item.window > last_data)
+          last_data = item.window;
+      end
+      if (window != covered_upto)
+        tb_error($sformatf("%s: CUR_WINDOW reads %0d after the drain, the window-end records cover up to %0d", label,
+                           window, covered_upto));
+      if (window <= last_data)
+        tb_error($sformatf("%s: CUR_WINDOW reads %0d after the drain, window %0d holds data", label, window,
+                           last_data));
+      else if (window > last_data + 1 && window > rule_hi && window > drained_at)
+        tb_error($sformatf("%s: the drain left window %0d current, past %0d after the last data and past %0d of the close rule",
+                           label, window, last_data + 1, rule_hi > drained_at ? rule_hi : drained_at));
+      drained_at = window;
     endfunction
 
     function void note_cur_window(longint unsigned cycle, longint window);
@@ -1176,7 +1221,7 @@ package gtw_tb_pkg;
         tally[key].cost += item.cost;
 
         // A future event may force-close the window before it
-        if (item.window >= 2 && item.window - 2 <= cur_hi) raise_hi(item.window - 1, cycle);
+        if (item.window >= 2 && item.window - 2 <= cur_hi) raise_rule(item.window - 1, cycle);
         if (file_handle != 0)
           $fdisplay(file_handle, "E %0d %0d %0d %0d %0d %0d %0d %0d", cycle, port, lane, record_type, source,
                     item.ad, time_ms, item.cost);

@@ -528,6 +528,7 @@ module tb_top;
     static task automatic finish_run(longint unsigned drain_limit = 200_000);
       bit [1:0] response;
       counters_t counter;
+      bit [31:0] value;
       reg_write_ok(REG_CTRL, 0);
       repeat (2) @(negedge clk);
       #(SAMPLE_DELAY);
@@ -537,6 +538,8 @@ module tb_top;
       if (response != RESP_OKAY) tb_error($sformatf("drain refused with response %0d", response));
       wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, drain_limit, "drain");
       wait_output_quiet(300, drain_limit);
+      reg_read_ok(REG_CUR_WINDOW, value);
+      model.check_drained(longint'(value), "finish");
       read_counters(counter);
       if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
           counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])

@@ -190,8 +190,11 @@ class drain_steps;
   // Idle, quiet output, every counter against the model and every event in a result of its window
   static task automatic check_round(int unsigned events, longint unsigned closes, string label);
     counters_t counter;
+    bit [31:0] value;
     wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, DRAIN_DONE_LIMIT, label);
     wait_output_quiet(300, DRAIN_DONE_LIMIT);
+    reg_read_ok(REG_CUR_WINDOW, value);
+    model.check_drained(longint'(value), label);
     read_counters(counter);
     if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
         counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])

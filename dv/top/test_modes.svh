@@ -293,6 +293,7 @@ endtask
 task automatic drain_and_check(gtw_config cfg, string label, bit check_locked);
   bit [1:0] response;
   counters_t counter;
+  bit [31:0] value;
   reg_write_ok(REG_CTRL, 0);
   model.note_drain(cycle);
   reg_write(REG_CTRL, CTRL_DRAIN, response);
@@ -300,6 +301,8 @@ task automatic drain_and_check(gtw_config cfg, string label, bit check_locked);
   if (check_locked) expect_config_locked(cfg, $sformatf("during the drain %s", label));
   wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, 100_000, $sformatf("drain %s", label));
   wait_output_quiet(300, 100_000);
+  reg_read_ok(REG_CUR_WINDOW, value);
+  model.check_drained(longint'(value), $sformatf("drain %s", label));
   read_counters(counter);
   if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
       counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])
