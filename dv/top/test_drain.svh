@@ -68,7 +68,8 @@ class drain_steps;
   // write channel is driven here instead of through the write master, so that the drain follows the disable
   // in the first cycle the register port allows. A write is held until the one before it is taken.
   static task automatic beat_then_drain(gtw_script_traffic script, bit [1:0] ports, int unsigned disable_delay,
-                                        int unsigned drain_delay, output drain_timing_t timing);
+                                        int unsigned drain_delay, output drain_timing_t timing,
+                                        input longint unsigned limit = DRAIN_WRITE_LIMIT);
     bit [31:0] data[2] = '{32'h0, CTRL_DRAIN};
     int unsigned offset[2];
     longint unsigned taken[2] = '{0, 0};
@@ -125,7 +126,7 @@ class drain_steps;
         if (address_done && data_done) taken[current] = cycle + 1;
       end
       if (axil_bvalid && axil_bready) responses.push_back(axil_bresp);
-      if (step > DRAIN_WRITE_LIMIT) begin
+      if (step > limit) begin
         tb_error("the disable and drain writes did not complete");
         break;
       end
@@ -299,5 +300,148 @@ task automatic test_drain_in_flight();
 
   $display("MEASURED drain_in_flight rounds=%0d failed=%0d held_failed=%0d nearest_drain=%0d cycles window_end_lead_min=%0d cycles",
            rounds, failed_rounds, failed_held, nearest_drain, lead_min);
+  run_groupby();
+endtask
+
+// Drain behind a pending close
+
+localparam int unsigned PENDING_BEATS = 10;
+localparam longint unsigned PENDING_GAP = 100;
+
+class drain_end_steps;
+  static function automatic bit [RECORD_W-1:0] keyed_event(bit [31:0] key, longint unsigned time_ms);
+    return make_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), key, time_ms, $urandom);
+  endfunction
+
+  // Idle after the drain, with the output quiet, STATUS and CUR_WINDOW as the drain rule gives them
+  static task automatic expect_drained(longint window, string label);
+    bit [31:0] value;
+    wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, DRAIN_DONE_LIMIT,
+                $sformatf("%s: idle after the drain", label));
+    wait_output_quiet(300, DRAIN_DONE_LIMIT);
+    reg_read_ok(REG_STATUS, value);
+    if (value != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("%s: STATUS reads %h after the drain, expected %h", label, value,
+                         STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE));
+    reg_read_ok(REG_CUR_WINDOW, value);
+    model.check_drained(longint'(value), label);
+    if (longint'(value) != window)
+      tb_error($sformatf("%s: CUR_WINDOW reads %0d after the drain, expected %0d", label, value, window));
+  endtask
+
+  // Counters against the model, with the closes, results and window-end records of the run
+  static task automatic check_windows(longint unsigned events, longint unsigned closes, longint unsigned force_closes,
+                                      longint unsigned skips, longint unsigned results[longint], string label);
+    counters_t counter;
+    read_counters(counter);
+    if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
+        counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])
+      tb_error($sformatf("%s: BACKPRESSURE counters read %0d/%0d, the monitor saw %0d/%0d", label,
+                         counter[CNT_BACKPRESSURE_PORT0], counter[CNT_BACKPRESSURE_PORT1], backpressure_cycles[0],
+                         backpressure_cycles[1]));
+    model.final_check(counter);
+    last_counters = counter;
+    expect_counter(CNT_EVENTS_IN, events);
+    expect_counter(CNT_EVENTS_COUNTED, events);
+    expect_counter(CNT_RESULT_RECORDS, events);
+    expect_counter(CNT_CORRECTION_RECORDS, 0);
+    expect_counter(CNT_WINDOWS_CLOSED, closes);
+    expect_counter(CNT_FORCE_CLOSES, force_closes);
+    expect_counter(CNT_SKIP_AHEADS, skips);
+    if (model.out_skips != skips)
+      tb_error($sformatf("%s: %0d window-end records with the skip flag, expected %0d", label, model.out_skips, skips));
+    foreach (model.window_results[window])
+      if (!results.exists(window))
+        tb_error($sformatf("%s: window %0d has %0d results, expected none", label, window,
+                           model.window_results[window]));
+    foreach (results[window]) begin
+      longint unsigned seen = model.window_results.exists(window) ? model.window_results[window] : 0;
+      if (seen != results[window])
+        tb_error($sformatf("%s: window %0d has %0d results, expected %0d", label, window, seen, results[window]));
+    end
+  endtask
+endclass
+
+// Ten beats of windows 0 and 1, a watermark close of window 0, and 100 cycles later four events of window 3
+// that force-close window 1 while the flush of window 0 runs. The disable and the drain follow at a sweep of
+// delays, so the drain always finds that close pending and the four events waiting in their lanes for table 1.
+// Each round starts from idle and a failed round ends with a reset.
+task automatic test_drain_pending_close();
+  gtw_config cfg = new();
+  int unsigned delays[$] = '{0, 1, 2, 3, 4, 6, 8, 12, 16, 32, 64, 100, 150, 200, 300, 400, 600, 800, 1000, 1100, 1200};
+  int unsigned failed_rounds = 0;
+  deadline = cycle + 3_000_000;
+  cfg.origin = 0;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+
+  foreach (delays[round]) begin
+    gtw_script_traffic script = new();
+    bit [31:0] keys[$];
+    longint unsigned results[longint];
+    drain_timing_t timing;
+    longint window = 0;
+    longint unsigned done_cycle;
+    longint unsigned done_beats;
+    int unsigned errors_before = error_count;
+    string label = $sformatf("delay %0d", delays[round]);
+
+    // Fill windows 0 and 1 and close window 0 by the watermark
+    start_run(cfg);
+    make_keys(2 * PENDING_BEATS + 4, keys);
+    for (int unsigned beat = 0; beat < PENDING_BEATS; beat++)
+      script.push_pair($urandom_range(1),
+                       drain_end_steps::keyed_event(keys[beat], cfg.start_of(0) + $urandom_range(999)),
+                       drain_end_steps::keyed_event(keys[PENDING_BEATS + beat], cfg.start_of(1) + $urandom_range(999)));
+    run_traffic(script, 2_000);
+    script.push_lane(0, make_watermark(0, cfg.start_of(1)));
+    run_traffic(script, 1_000);
+    for (int unsigned tries = 0; tries < 200 && window == 0; tries++) read_cur_window(window);
+    if (window != 1) tb_error($sformatf("%s: CUR_WINDOW reads %0d after the watermark, expected 1", label, window));
+    repeat (PENDING_GAP) @(negedge clk);
+
+    // Four events of window 3, then the disable and the drain
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      int unsigned first = 2 * port;
+      script.push_pair(port,
+                       drain_end_steps::keyed_event(keys[2 * PENDING_BEATS + first], cfg.start_of(3) + 1 + first),
+                       drain_end_steps::keyed_event(keys[2 * PENDING_BEATS + first + 1], cfg.start_of(3) + 2 + first));
+    end
+    drain_steps::beat_then_drain(script, 2'b11, delays[round], delays[round], timing,
+                                 delays[round] + DRAIN_WRITE_LIMIT);
+    expect_response(timing.disable_response, RESP_OKAY, $sformatf("%s: disable", label));
+    expect_response(timing.drain_response, RESP_OKAY, $sformatf("%s: drain", label));
+    if (model.window_end_cycle.exists(0) && model.window_end_cycle[0] <= timing.drain_write)
+      tb_error($sformatf("%s: the flush of window 0 ended at cycle %0d, before the drain at %0d", label,
+                         model.window_end_cycle[0], timing.drain_write));
+
+    // Windows 0 and 1 with their results, window 2 empty, window 3 with the four events
+    drain_steps::wait_drain_done(label, done_cycle, done_beats);
+    drain_end_steps::expect_drained(4, label);
+    results[0] = PENDING_BEATS;
+    results[1] = PENDING_BEATS;
+    results[3] = 4;
+    drain_end_steps::check_windows(2 * PENDING_BEATS + 4, 4, 1, 0, results, label);
+    void'(drain_steps::window_end_lead(3, done_cycle, done_beats, label));
+
+    $display("drain_pending_close: %s, disable +%0d and drain +%0d cycles after the future beats, DRAIN_DONE +%0d: %s",
+             label, timing.disable_write - timing.beat, timing.drain_write - timing.beat,
+             done_cycle > timing.beat ? done_cycle - timing.beat : 0,
+             error_count == errors_before ? "passed" : "FAILED");
+
+    // End a failed round by a reset
+    if (error_count != errors_before) begin
+      failed_rounds++;
+      model.abort_run();
+      reset_dut();
+      wait_init();
+    end
+  end
+
+  $display("MEASURED drain_pending_close rounds=%0d failed=%0d", delays.size(), failed_rounds);
+  source_probability = '{0.5, 0.5};
   run_groupby();
 endtask

@@ -52,6 +52,7 @@ task automatic run_named_test(string name);
     "version_reject": test_version_reject();
     "enable_stream": test_enable_stream();
     "drain_in_flight": test_drain_in_flight();
+    "drain_pending_close": test_drain_pending_close();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
