@@ -13,6 +13,7 @@
 `include "test_version.svh"
 `include "test_enable.svh"
 `include "test_drain.svh"
+`include "test_status.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -53,6 +54,7 @@ task automatic run_named_test(string name);
     "enable_stream": test_enable_stream();
     "drain_in_flight": test_drain_in_flight();
     "drain_pending_close": test_drain_pending_close();
+    "status_after_clear": test_status_after_clear();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
