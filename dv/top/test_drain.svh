@@ -303,10 +303,11 @@ task automatic test_drain_in_flight();
   run_groupby();
 endtask
 
-// Drain behind a pending close
+// Drain behind a pending close and at the top of the time range
 
 localparam int unsigned PENDING_BEATS = 10;
 localparam longint unsigned PENDING_GAP = 100;
+localparam longint unsigned TIME_TOP = 64'h1_0000_0000_0000;
 
 class drain_end_steps;
   static function automatic bit [RECORD_W-1:0] keyed_event(bit [31:0] key, longint unsigned time_ms);
@@ -443,5 +444,74 @@ task automatic test_drain_pending_close();
 
   $display("MEASURED drain_pending_close rounds=%0d failed=%0d", delays.size(), failed_rounds);
   source_probability = '{0.5, 0.5};
+  run_groupby();
+endtask
+
+// Skip to window 4 near the top of the time range, events of windows 4 and 5, and a drain that moves the
+// current window to 6, whose boundaries four windows ahead would pass 2^48. Then a short run from idle with a
+// low origin.
+task automatic test_drain_top_of_range();
+  gtw_config cfg = new();
+  gtw_config low = new();
+  gtw_script_traffic script = new();
+  bit [31:0] keys[$];
+  longint unsigned results[longint];
+  deadline = cycle + 500_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 300;
+  cfg.origin = TIME_TOP - 9_007;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+  start_run(cfg);
+
+  // Skip to window 4
+  $display("drain_top_of_range: origin %0d, watermark %0d", cfg.origin, TIME_TOP - 4_001);
+  script.push_lane(0, make_watermark(0, TIME_TOP - 4_001));
+  run_traffic(script, 1_000);
+  wait_window_end(3, 20_000);
+  expect_cur_window(4, "after the skip");
+  expect_cur_start(cfg.start_of(4), "after the skip");
+
+  // Events of windows 4 and 5, then the drain
+  make_keys(16, keys);
+  for (int unsigned index = 0; index < 16; index += 2)
+    script.push_pair($urandom_range(1), drain_end_steps::keyed_event(keys[index], TIME_TOP - 4_100),
+                     drain_end_steps::keyed_event(keys[index + 1], TIME_TOP - 4_003));
+  run_traffic(script, 2_000);
+  $display("drain_top_of_range: drain of windows 4 and 5");
+  reg_write_ok(REG_CTRL, 0);
+  model.note_drain(cycle);
+  reg_write_ok(REG_CTRL, CTRL_DRAIN);
+  drain_end_steps::expect_drained(6, "top of range");
+  expect_cur_start(cfg.start_of(6), "after the drain");
+  results[4] = 8;
+  results[5] = 8;
+  drain_end_steps::check_windows(16, 3, 0, 1, results, "top of range");
+  if (model.covered_upto != 6)
+    tb_error($sformatf("window-end records cover up to %0d, expected 6", model.covered_upto));
+
+  // A short run from idle with a low origin
+  $display("drain_top_of_range: new run at origin 60000");
+  low.window_len = 1_000;
+  low.origin = 60_000;
+  low.lateness = 0;
+  low.idle_timeout = 0;
+  low.source_enable = 64'h1;
+  start_run(low);
+  expect_cur_window(0, "after the enable from idle");
+  expect_cur_start(low.start_of(0), "after the enable from idle");
+  push_events(script, 40, low.start_of(0), low.window_len, keys);
+  push_events(script, 40, low.start_of(1), low.window_len, keys);
+  run_traffic(script, 5_000);
+  script.push_lane(0, make_watermark(0, low.start_of(1)));
+  run_traffic(script, 1_000);
+  wait_window_end(0, 20_000);
+  finish_run();
+  expect_counter(CNT_WINDOWS_CLOSED, 2);
+  expect_counter(CNT_SKIP_AHEADS, 0);
+  expect_counter(CNT_EVENTS_IN, 80);
+  expect_counter(CNT_EVENTS_COUNTED, 80);
+  expect_cur_window(2, "after the drain of the low run");
   run_groupby();
 endtask
