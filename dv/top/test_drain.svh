@@ -303,10 +303,12 @@ task automatic test_drain_in_flight();
   run_groupby();
 endtask
 
-// Drain behind a pending close and at the top of the time range
+// Drain behind a pending close, at the top of the time range and with the output held
 
 localparam int unsigned PENDING_BEATS = 10;
 localparam longint unsigned PENDING_GAP = 100;
+localparam int unsigned HELD_KEYS = 20;
+localparam longint unsigned HELD_CYCLES = 4_000;
 localparam longint unsigned TIME_TOP = 64'h1_0000_0000_0000;
 
 class drain_end_steps;
@@ -513,5 +515,77 @@ task automatic test_drain_top_of_range();
   expect_counter(CNT_EVENTS_IN, 80);
   expect_counter(CNT_EVENTS_COUNTED, 80);
   expect_cur_window(2, "after the drain of the low run");
+  run_groupby();
+endtask
+
+// An empty current window and a next window with data, drained with the output held. The drain closes both,
+// and DRAIN_DONE stays low while the flush of the next window waits for the output.
+task automatic test_drain_output_held();
+  gtw_config cfg = new();
+  gtw_script_traffic script = new();
+  bit [31:0] keys[$];
+  bit [31:0] status;
+  longint unsigned results[longint];
+  longint unsigned value;
+  longint unsigned start;
+  longint unsigned done_cycle;
+  longint unsigned done_beats;
+  longint window;
+  int unsigned reads = 0;
+  deadline = cycle + 300_000;
+  cfg.origin = 7_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+  start_run(cfg);
+
+  // Events of the next window only, then hold the output and drain
+  $display("drain_output_held: %0d events of window 1", HELD_KEYS);
+  make_keys(HELD_KEYS, keys);
+  for (int unsigned index = 0; index < HELD_KEYS; index += 2)
+    script.push_pair($urandom_range(1),
+                     drain_end_steps::keyed_event(keys[index], cfg.start_of(1) + $urandom_range(999)),
+                     drain_end_steps::keyed_event(keys[index + 1], cfg.start_of(1) + $urandom_range(999)));
+  run_traffic(script, 2_000);
+  sink_probability = 0.0;
+  reg_write_ok(REG_CTRL, 0);
+  model.note_drain(cycle);
+  reg_write_ok(REG_CTRL, CTRL_DRAIN);
+
+  // Poll STATUS while the output is held
+  start = cycle;
+  while (cycle - start < HELD_CYCLES) begin
+    read_status(status);
+    reads++;
+    if ((status & (STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE | STATUS_DRAIN_DONE)) != STATUS_INIT_DONE) begin
+      tb_error($sformatf("cycle %0d: STATUS reads %h while the drained flush waits for the output", cycle, status));
+      break;
+    end
+  end
+  read_cur_window(window);
+  if (window != 2) tb_error($sformatf("CUR_WINDOW reads %0d with the output held, expected 2", window));
+  read_status(status);
+  if (status[5:4] != TABLE_STATE_OPEN || !(status[7:6] inside {TABLE_STATE_DRAINING, TABLE_STATE_FLUSHING}))
+    tb_error($sformatf("STATUS reads %h with the output held, expected table 0 open and table 1 busy", status));
+  reg_read_wide(REG_COUNTER + 12'(8 * CNT_WINDOWS_CLOSED), value);
+  if (value != 2) tb_error($sformatf("WINDOWS_CLOSED reads %0d with the output held, expected 2", value));
+  reg_read_wide(REG_COUNTER + 12'(8 * CNT_RESULT_RECORDS), value);
+  if (value > OUTPUT_STAGE - 1)
+    tb_error($sformatf("RESULT_RECORDS reads %0d with the output held and the window-end of window 0 ahead", value));
+  if (model.out_beats != 0) tb_error($sformatf("%0d records left the held output", model.out_beats));
+  $display("drain_output_held: %0d STATUS reads over %0d cycles, RESULT_RECORDS %0d, STATUS %h", reads,
+           cycle - start, value, status);
+
+  // Release the output
+  sink_probability = 1.0;
+  drain_steps::wait_drain_done("output held", done_cycle, done_beats);
+  drain_end_steps::expect_drained(2, "output held");
+  results[1] = HELD_KEYS;
+  drain_end_steps::check_windows(HELD_KEYS, 2, 0, 0, results, "output held");
+  if (model.window_end_beat.exists(0) && model.window_end_beat[0] != 1)
+    tb_error($sformatf("window-end of window 0 is record %0d, expected the first", model.window_end_beat[0]));
+  void'(drain_steps::window_end_lead(1, done_cycle, done_beats, "output held"));
   run_groupby();
 endtask

@@ -56,6 +56,7 @@ task automatic run_named_test(string name);
     "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
     "drain_top_of_range": test_drain_top_of_range();
+    "drain_output_held": test_drain_output_held();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
