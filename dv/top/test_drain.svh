@@ -68,7 +68,8 @@ class drain_steps;
   // write channel is driven here instead of through the write master, so that the drain follows the disable
   // in the first cycle the register port allows. A write is held until the one before it is taken.
   static task automatic beat_then_drain(gtw_script_traffic script, bit [1:0] ports, int unsigned disable_delay,
-                                        int unsigned drain_delay, output drain_timing_t timing);
+                                        int unsigned drain_delay, output drain_timing_t timing,
+                                        input longint unsigned limit = DRAIN_WRITE_LIMIT);
     bit [31:0] data[2] = '{32'h0, CTRL_DRAIN};
     int unsigned offset[2];
     longint unsigned taken[2] = '{0, 0};
@@ -125,7 +126,7 @@ class drain_steps;
         if (address_done && data_done) taken[current] = cycle + 1;
       end
       if (axil_bvalid && axil_bready) responses.push_back(axil_bresp);
-      if (step > DRAIN_WRITE_LIMIT) begin
+      if (step > limit) begin
         tb_error("the disable and drain writes did not complete");
         break;
       end
@@ -190,8 +191,11 @@ class drain_steps;
   // Idle, quiet output, every counter against the model and every event in a result of its window
   static task automatic check_round(int unsigned events, longint unsigned closes, string label);
     counters_t counter;
+    bit [31:0] value;
     wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, DRAIN_DONE_LIMIT, label);
     wait_output_quiet(300, DRAIN_DONE_LIMIT);
+    reg_read_ok(REG_CUR_WINDOW, value);
+    model.check_drained(longint'(value), label);
     read_counters(counter);
     if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
         counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])
@@ -296,5 +300,292 @@ task automatic test_drain_in_flight();
 
   $display("MEASURED drain_in_flight rounds=%0d failed=%0d held_failed=%0d nearest_drain=%0d cycles window_end_lead_min=%0d cycles",
            rounds, failed_rounds, failed_held, nearest_drain, lead_min);
+  run_groupby();
+endtask
+
+// Drain behind a pending close, at the top of the time range and with the output held
+
+localparam int unsigned PENDING_BEATS = 10;
+localparam longint unsigned PENDING_GAP = 100;
+localparam int unsigned HELD_KEYS = 20;
+localparam longint unsigned HELD_CYCLES = 4_000;
+localparam longint unsigned TIME_TOP = 64'h1_0000_0000_0000;
+
+class drain_end_steps;
+  static function automatic bit [RECORD_W-1:0] keyed_event(bit [31:0] key, longint unsigned time_ms);
+    return make_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), $urandom_range(15), key, time_ms, $urandom);
+  endfunction
+
+  // Idle after the drain, with the output quiet, STATUS and CUR_WINDOW as the drain rule gives them
+  static task automatic expect_drained(longint window, string label);
+    bit [31:0] value;
+    wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, DRAIN_DONE_LIMIT,
+                $sformatf("%s: idle after the drain", label));
+    wait_output_quiet(300, DRAIN_DONE_LIMIT);
+    reg_read_ok(REG_STATUS, value);
+    if (value != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("%s: STATUS reads %h after the drain, expected %h", label, value,
+                         STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE));
+    reg_read_ok(REG_CUR_WINDOW, value);
+    model.check_drained(longint'(value), label);
+    if (longint'(value) != window)
+      tb_error($sformatf("%s: CUR_WINDOW reads %0d after the drain, expected %0d", label, value, window));
+  endtask
+
+  // Counters against the model, with the closes, results and window-end records of the run
+  static task automatic check_windows(longint unsigned events, longint unsigned closes, longint unsigned force_closes,
+                                      longint unsigned skips, longint unsigned results[longint], string label);
+    counters_t counter;
+    read_counters(counter);
+    if (counter[CNT_BACKPRESSURE_PORT0] != backpressure_cycles[0] ||
+        counter[CNT_BACKPRESSURE_PORT1] != backpressure_cycles[1])
+      tb_error($sformatf("%s: BACKPRESSURE counters read %0d/%0d, the monitor saw %0d/%0d", label,
+                         counter[CNT_BACKPRESSURE_PORT0], counter[CNT_BACKPRESSURE_PORT1], backpressure_cycles[0],
+                         backpressure_cycles[1]));
+    model.final_check(counter);
+    last_counters = counter;
+    expect_counter(CNT_EVENTS_IN, events);
+    expect_counter(CNT_EVENTS_COUNTED, events);
+    expect_counter(CNT_RESULT_RECORDS, events);
+    expect_counter(CNT_CORRECTION_RECORDS, 0);
+    expect_counter(CNT_WINDOWS_CLOSED, closes);
+    expect_counter(CNT_FORCE_CLOSES, force_closes);
+    expect_counter(CNT_SKIP_AHEADS, skips);
+    if (model.out_skips != skips)
+      tb_error($sformatf("%s: %0d window-end records with the skip flag, expected %0d", label, model.out_skips, skips));
+    foreach (model.window_results[window])
+      if (!results.exists(window))
+        tb_error($sformatf("%s: window %0d has %0d results, expected none", label, window,
+                           model.window_results[window]));
+    foreach (results[window]) begin
+      longint unsigned seen = model.window_results.exists(window) ? model.window_results[window] : 0;
+      if (seen != results[window])
+        tb_error($sformatf("%s: window %0d has %0d results, expected %0d", label, window, seen, results[window]));
+    end
+  endtask
+endclass
+
+// Ten beats of windows 0 and 1, a watermark close of window 0, and 100 cycles later four events of window 3
+// that force-close window 1 while the flush of window 0 runs. The disable and the drain follow at a sweep of
+// delays, so the drain always finds that close pending and the four events waiting in their lanes for table 1.
+// Each round starts from idle and a failed round ends with a reset.
+task automatic test_drain_pending_close();
+  gtw_config cfg = new();
+  int unsigned delays[$] = '{0, 1, 2, 3, 4, 6, 8, 12, 16, 32, 64, 100, 150, 200, 300, 400, 600, 800, 1000, 1100, 1200};
+  int unsigned failed_rounds = 0;
+  deadline = cycle + 3_000_000;
+  cfg.origin = 0;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+
+  foreach (delays[round]) begin
+    gtw_script_traffic script = new();
+    bit [31:0] keys[$];
+    longint unsigned results[longint];
+    drain_timing_t timing;
+    longint window = 0;
+    longint unsigned done_cycle;
+    longint unsigned done_beats;
+    int unsigned errors_before = error_count;
+    string label = $sformatf("delay %0d", delays[round]);
+
+    // Fill windows 0 and 1 and close window 0 by the watermark
+    start_run(cfg);
+    make_keys(2 * PENDING_BEATS + 4, keys);
+    for (int unsigned beat = 0; beat < PENDING_BEATS; beat++)
+      script.push_pair($urandom_range(1),
+                       drain_end_steps::keyed_event(keys[beat], cfg.start_of(0) + $urandom_range(999)),
+                       drain_end_steps::keyed_event(keys[PENDING_BEATS + beat], cfg.start_of(1) + $urandom_range(999)));
+    run_traffic(script, 2_000);
+    script.push_lane(0, make_watermark(0, cfg.start_of(1)));
+    run_traffic(script, 1_000);
+    for (int unsigned tries = 0; tries < 200 && window == 0; tries++) read_cur_window(window);
+    if (window != 1) tb_error($sformatf("%s: CUR_WINDOW reads %0d after the watermark, expected 1", label, window));
+    repeat (PENDING_GAP) @(negedge clk);
+
+    // Four events of window 3, then the disable and the drain
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      int unsigned first = 2 * port;
+      script.push_pair(port,
+                       drain_end_steps::keyed_event(keys[2 * PENDING_BEATS + first], cfg.start_of(3) + 1 + first),
+                       drain_end_steps::keyed_event(keys[2 * PENDING_BEATS + first + 1], cfg.start_of(3) + 2 + first));
+    end
+    drain_steps::beat_then_drain(script, 2'b11, delays[round], delays[round], timing,
+                                 delays[round] + DRAIN_WRITE_LIMIT);
+    expect_response(timing.disable_response, RESP_OKAY, $sformatf("%s: disable", label));
+    expect_response(timing.drain_response, RESP_OKAY, $sformatf("%s: drain", label));
+    if (model.window_end_cycle.exists(0) && model.window_end_cycle[0] <= timing.drain_write)
+      tb_error($sformatf("%s: the flush of window 0 ended at cycle %0d, before the drain at %0d", label,
+                         model.window_end_cycle[0], timing.drain_write));
+
+    // Windows 0 and 1 with their results, window 2 empty, window 3 with the four events
+    drain_steps::wait_drain_done(label, done_cycle, done_beats);
+    drain_end_steps::expect_drained(4, label);
+    results[0] = PENDING_BEATS;
+    results[1] = PENDING_BEATS;
+    results[3] = 4;
+    drain_end_steps::check_windows(2 * PENDING_BEATS + 4, 4, 1, 0, results, label);
+    void'(drain_steps::window_end_lead(3, done_cycle, done_beats, label));
+
+    $display("drain_pending_close: %s, disable +%0d and drain +%0d cycles after the future beats, DRAIN_DONE +%0d: %s",
+             label, timing.disable_write - timing.beat, timing.drain_write - timing.beat,
+             done_cycle > timing.beat ? done_cycle - timing.beat : 0,
+             error_count == errors_before ? "passed" : "FAILED");
+
+    // End a failed round by a reset
+    if (error_count != errors_before) begin
+      failed_rounds++;
+      model.abort_run();
+      reset_dut();
+      wait_init();
+    end
+  end
+
+  $display("MEASURED drain_pending_close rounds=%0d failed=%0d", delays.size(), failed_rounds);
+  source_probability = '{0.5, 0.5};
+  run_groupby();
+endtask
+
+// Skip to window 4 near the top of the time range, events of windows 4 and 5, and a drain that moves the
+// current window to 6, whose boundaries four windows ahead would pass 2^48. Then a short run from idle with a
+// low origin.
+task automatic test_drain_top_of_range();
+  gtw_config cfg = new();
+  gtw_config low = new();
+  gtw_script_traffic script = new();
+  bit [31:0] keys[$];
+  longint unsigned results[longint];
+  deadline = cycle + 500_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 300;
+  cfg.origin = TIME_TOP - 9_007;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+  start_run(cfg);
+
+  // Skip to window 4
+  $display("drain_top_of_range: origin %0d, watermark %0d", cfg.origin, TIME_TOP - 4_001);
+  script.push_lane(0, make_watermark(0, TIME_TOP - 4_001));
+  run_traffic(script, 1_000);
+  wait_window_end(3, 20_000);
+  expect_cur_window(4, "after the skip");
+  expect_cur_start(cfg.start_of(4), "after the skip");
+
+  // Events of windows 4 and 5, then the drain
+  make_keys(16, keys);
+  for (int unsigned index = 0; index < 16; index += 2)
+    script.push_pair($urandom_range(1), drain_end_steps::keyed_event(keys[index], TIME_TOP - 4_100),
+                     drain_end_steps::keyed_event(keys[index + 1], TIME_TOP - 4_003));
+  run_traffic(script, 2_000);
+  $display("drain_top_of_range: drain of windows 4 and 5");
+  reg_write_ok(REG_CTRL, 0);
+  model.note_drain(cycle);
+  reg_write_ok(REG_CTRL, CTRL_DRAIN);
+  drain_end_steps::expect_drained(6, "top of range");
+  expect_cur_start(cfg.start_of(6), "after the drain");
+  results[4] = 8;
+  results[5] = 8;
+  drain_end_steps::check_windows(16, 3, 0, 1, results, "top of range");
+  if (model.covered_upto != 6)
+    tb_error($sformatf("window-end records cover up to %0d, expected 6", model.covered_upto));
+
+  // A short run from idle with a low origin
+  $display("drain_top_of_range: new run at origin 60000");
+  low.window_len = 1_000;
+  low.origin = 60_000;
+  low.lateness = 0;
+  low.idle_timeout = 0;
+  low.source_enable = 64'h1;
+  start_run(low);
+  expect_cur_window(0, "after the enable from idle");
+  expect_cur_start(low.start_of(0), "after the enable from idle");
+  push_events(script, 40, low.start_of(0), low.window_len, keys);
+  push_events(script, 40, low.start_of(1), low.window_len, keys);
+  run_traffic(script, 5_000);
+  script.push_lane(0, make_watermark(0, low.start_of(1)));
+  run_traffic(script, 1_000);
+  wait_window_end(0, 20_000);
+  finish_run();
+  expect_counter(CNT_WINDOWS_CLOSED, 2);
+  expect_counter(CNT_SKIP_AHEADS, 0);
+  expect_counter(CNT_EVENTS_IN, 80);
+  expect_counter(CNT_EVENTS_COUNTED, 80);
+  expect_cur_window(2, "after the drain of the low run");
+  run_groupby();
+endtask
+
+// An empty current window and a next window with data, drained with the output held. The drain closes both,
+// and DRAIN_DONE stays low while the flush of the next window waits for the output.
+task automatic test_drain_output_held();
+  gtw_config cfg = new();
+  gtw_script_traffic script = new();
+  bit [31:0] keys[$];
+  bit [31:0] status;
+  longint unsigned results[longint];
+  longint unsigned value;
+  longint unsigned start;
+  longint unsigned done_cycle;
+  longint unsigned done_beats;
+  longint window;
+  int unsigned reads = 0;
+  deadline = cycle + 300_000;
+  cfg.origin = 7_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+  start_run(cfg);
+
+  // Events of the next window only, then hold the output and drain
+  $display("drain_output_held: %0d events of window 1", HELD_KEYS);
+  make_keys(HELD_KEYS, keys);
+  for (int unsigned index = 0; index < HELD_KEYS; index += 2)
+    script.push_pair($urandom_range(1),
+                     drain_end_steps::keyed_event(keys[index], cfg.start_of(1) + $urandom_range(999)),
+                     drain_end_steps::keyed_event(keys[index + 1], cfg.start_of(1) + $urandom_range(999)));
+  run_traffic(script, 2_000);
+  sink_probability = 0.0;
+  reg_write_ok(REG_CTRL, 0);
+  model.note_drain(cycle);
+  reg_write_ok(REG_CTRL, CTRL_DRAIN);
+
+  // Poll STATUS while the output is held
+  start = cycle;
+  while (cycle - start < HELD_CYCLES) begin
+    read_status(status);
+    reads++;
+    if ((status & (STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE | STATUS_DRAIN_DONE)) != STATUS_INIT_DONE) begin
+      tb_error($sformatf("cycle %0d: STATUS reads %h while the drained flush waits for the output", cycle, status));
+      break;
+    end
+  end
+  read_cur_window(window);
+  if (window != 2) tb_error($sformatf("CUR_WINDOW reads %0d with the output held, expected 2", window));
+  read_status(status);
+  if (status[5:4] != TABLE_STATE_OPEN || !(status[7:6] inside {TABLE_STATE_DRAINING, TABLE_STATE_FLUSHING}))
+    tb_error($sformatf("STATUS reads %h with the output held, expected table 0 open and table 1 busy", status));
+  reg_read_wide(REG_COUNTER + 12'(8 * CNT_WINDOWS_CLOSED), value);
+  if (value != 2) tb_error($sformatf("WINDOWS_CLOSED reads %0d with the output held, expected 2", value));
+  reg_read_wide(REG_COUNTER + 12'(8 * CNT_RESULT_RECORDS), value);
+  if (value > OUTPUT_STAGE - 1)
+    tb_error($sformatf("RESULT_RECORDS reads %0d with the output held and the window-end of window 0 ahead", value));
+  if (model.out_beats != 0) tb_error($sformatf("%0d records left the held output", model.out_beats));
+  $display("drain_output_held: %0d STATUS reads over %0d cycles, RESULT_RECORDS %0d, STATUS %h", reads,
+           cycle - start, value, status);
+
+  // Release the output
+  sink_probability = 1.0;
+  drain_steps::wait_drain_done("output held", done_cycle, done_beats);
+  drain_end_steps::expect_drained(2, "output held");
+  results[1] = HELD_KEYS;
+  drain_end_steps::check_windows(HELD_KEYS, 2, 0, 0, results, "output held");
+  if (model.window_end_beat.exists(0) && model.window_end_beat[0] != 1)
+    tb_error($sformatf("window-end of window 0 is record %0d, expected the first", model.window_end_beat[0]));
+  void'(drain_steps::window_end_lead(1, done_cycle, done_beats, "output held"));
   run_groupby();
 endtask

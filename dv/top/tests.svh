@@ -13,6 +13,7 @@
 `include "test_version.svh"
 `include "test_enable.svh"
 `include "test_drain.svh"
+`include "test_status.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -52,6 +53,10 @@ task automatic run_named_test(string name);
     "version_reject": test_version_reject();
     "enable_stream": test_enable_stream();
     "drain_in_flight": test_drain_in_flight();
+    "drain_pending_close": test_drain_pending_close();
+    "status_after_clear": test_status_after_clear();
+    "drain_top_of_range": test_drain_top_of_range();
+    "drain_output_held": test_drain_output_held();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
