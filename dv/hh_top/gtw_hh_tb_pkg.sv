@@ -22,6 +22,7 @@ package gtw_hh_tb_pkg;
   localparam longint unsigned REPORT_LIMIT = 4_096;
   localparam longint unsigned EMPTY_REPORT_LIMIT = 64;
   localparam int unsigned HEAD_WAIT_TOTAL_LIMIT = 11;
+  localparam longint RUNAWAY_PANES = 64;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // Row hash matrix
@@ -301,6 +302,7 @@ package gtw_hh_tb_pkg;
     // Current pane at the observation point
     longint cur = 0;
     bit cur_synced = 0;
+    bit stopped = 0;
     longint unsigned cur_edge[$];
     longint cur_value[$];
     longint unsigned close_edge[longint];
@@ -625,6 +627,13 @@ package gtw_hh_tb_pkg;
       if (value > ingest.cur_hi)
         tb_error($sformatf("cycle %0d: pane %0d is current before the close rule allowed it (bound %0d)", cycle, value,
                            ingest.cur_hi));
+
+      // Stop the test on a runaway pane index, which would log a close for every pane it passed
+      if (value > ingest.cur_hi + RUNAWAY_PANES) begin
+        stopped = 1;
+        active = 0;
+        return;
+      end
       if (check_latency && value == cur + 1) begin
         longint unsigned due = close_due();
         if (due != NEVER && change_cycle >= due && change_cycle - due > close_latency_max)

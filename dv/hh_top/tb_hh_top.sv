@@ -1051,6 +1051,10 @@ module tb_hh_top;
       $display("TEST FAILED");
       $finish;
     end
+    if (model != null && model.stopped) begin
+      $display("TEST FAILED with %0d errors, stopped by the model", error_count);
+      $finish;
+    end
   end
 
   `include "tests.svh"
