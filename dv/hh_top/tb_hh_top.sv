@@ -571,6 +571,41 @@ module tb_hh_top;
     response = answer.response;
   endtask
 
+  // Back-to-back reads of one register with ARVALID and RREADY held high, for as long as the port
+  // takes them. The queued master must be idle, because this drives the read channel itself.
+  task automatic reg_read_burst(input bit [ADDR_W-1:0] address, input int unsigned count,
+                                ref bit [31:0] values[$], ref longint unsigned accepted[$]);
+    int unsigned issued = 0;
+    int unsigned waited = 0;
+    longint unsigned address_cycles[$];
+    values.delete();
+    accepted.delete();
+    if (read_requests.size() != 0 || read_served != read_issued) tb_error("burst read while a read is queued");
+    @(negedge clk);
+    axil_araddr = address;
+    axil_arvalid = 1'b1;
+    while (values.size() < count && waited <= 1000) begin
+      #(SAMPLE_DELAY);
+      waited++;
+      if (axil_arvalid && axil_arready) begin
+        address_cycles.push_back(cycle + 1);
+        issued++;
+      end
+      if (axil_rvalid && axil_rready) begin
+        if (axil_rresp != RESP_OKAY) tb_error($sformatf("burst read of %h got response %0d", address, axil_rresp));
+        values.push_back(axil_rdata);
+        accepted.push_back(address_cycles.size() != 0 ? address_cycles.pop_front() : cycle + 1);
+        waited = 0;
+      end
+      @(negedge clk);
+      axil_arvalid = issued < count;
+    end
+    axil_arvalid = 1'b0;
+    if (values.size() < count) tb_error($sformatf("burst read of %h ended after %0d of %0d reads", address,
+                                                  values.size(), count));
+    @(negedge clk);
+  endtask
+
   // Sketch RAM preload, through the RAM model of the simulation
   typedef struct {
     int unsigned bank;
