@@ -226,6 +226,7 @@ endfunction
 `include "test_review.svh"
 `include "test_soak.svh"
 `include "test_version.svh"
+`include "test_corners.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -258,6 +259,7 @@ task automatic run_named_test(string name);
     "random_soak": test_random_soak();
     "version_mix": test_version_mix();
     "version_reject": test_version_reject();
+    "drain_pending_close": test_drain_pending_close();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

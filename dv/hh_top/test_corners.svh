@@ -1,0 +1,147 @@
+// Window control corner cases
+
+// Expect every listing of a set of keys, one pane and count each, in the reports of panes first..last
+function automatic void corner_expect_reports(hh_config cfg, bit [31:0] keys[$], longint key_panes[$],
+                                              int unsigned counts[$], longint first, longint last, string what);
+  for (longint pane = first; pane <= last; pane++) begin
+    foreach (keys[index]) begin
+      longint home = key_panes[index];
+      if (home <= pane && home > pane - longint'(cfg.panes))
+        review_expect_estimate(pane, keys[index], counts[index], what);
+      else
+        expect_listed(pane, keys[index], 0, what);
+    end
+  end
+endfunction
+
+// One drain behind a force-close that waits for the report of pane 1
+task automatic corner_drain_round(int unsigned panes, longint unsigned delay, bit hold,
+                                  longint unsigned release_after, ref int unsigned during,
+                                  output longint unsigned duration, output longint unsigned lag);
+  localparam longint CLOSED = 1;
+  hh_config cfg = new();
+  gtw_script_traffic script = new();
+  bit taken[int unsigned];
+  bit [31:0] keys[$];
+  longint key_panes[$] = '{0, CLOSED, CLOSED, CLOSED + 1, CLOSED + 3};
+  int unsigned counts[$] = '{5, 6, 4, 5, 4};
+  longint unsigned handover_cycle = 0;
+  longint unsigned response_cycle;
+  longint unsigned done_cycle = NEVER;
+  longint last_pane = CLOSED + 2 + longint'(panes);
+  bit done_before = 0;
+  cfg.origin = 40_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h3;
+  cfg.panes = panes;
+  cfg.threshold = 4;
+  cfg.top_k = 32;
+  review_keys(5, NUM_BANKS, taken, keys);
+  $display("drain_pending_close: P %0d, drain %0d cycles after hand-over %0d, output %s", panes, delay, CLOSED,
+           hold ? $sformatf("held until %0d cycles after the drain", release_after) : "ready");
+  start_run(cfg);
+  model.check_drain_count = 1;
+
+  // Fill panes 0, 1 and 2 and close pane 0
+  for (int unsigned index = 0; index < 4; index++)
+    push_key(script, keys[index], counts[index], cfg.start_of(key_panes[index]), cfg.window_len);
+  send_script(script);
+  close_pane(cfg, 0, 0, 1);
+
+  // Close pane 1 by watermark
+  repeat (CLOSE_LATENCY + 16) @(negedge clk);
+  sink_hold = hold;
+  push_watermarks(script, 0, 1, cfg.start_of(CLOSED + 1));
+  send_script(script);
+  wait_handover(CLOSED, 5_000);
+  foreach (model.handovers[index])
+    if (model.handovers[index].pane == CLOSED) handover_cycle = model.handovers[index].cycle;
+
+  // Put one event of pane 4 on each lane, so that pane 2 is force-closed behind report 1
+  for (int unsigned port = 0; port < NUM_PORTS; port++)
+    script.push_pair(port, make_event(TYPE_IMPRESSION, 2, keys[4], cfg.start_of(CLOSED + 3) + 2 * port, 1),
+                     make_event(TYPE_CLICK, 3, keys[4], cfg.start_of(CLOSED + 3) + 2 * port + 1, 1));
+  send_script(script, 200);
+
+  // Disable and drain at the swept delay
+  while (cycle < handover_cycle + delay) @(negedge clk);
+  reg_write_ok(REG_CTRL, 0);
+  ingest_on = 0;
+  drain_run();
+  response_cycle = cycle;
+  lag = response_cycle - handover_cycle - delay;
+  foreach (model.handovers[index])
+    if (model.handovers[index].pane == CLOSED && model.handovers[index].done_cycle != NEVER) done_before = 1;
+  if (done_before) $display("drain_pending_close: report %0d had finished before the drain response", CLOSED);
+  else during++;
+  if (model.cur != CLOSED + 1)
+    tb_error($sformatf("pane %0d is current at the drain, expected %0d", model.cur, CLOSED + 1));
+  if (hold) begin
+    repeat (release_after) @(negedge clk);
+    sink_hold = 0;
+  end
+
+  // Check the drain and every report of the run
+  check_run();
+  foreach (model.handovers[index])
+    if (model.handovers[index].pane == CLOSED) done_cycle = model.handovers[index].done_cycle;
+  duration = done_cycle - handover_cycle;
+  if (!done_before)
+    $display("drain_pending_close: drain response %0d cycles before report %0d finished", done_cycle - response_cycle,
+             CLOSED);
+  expect_cur_pane(last_pane + 1, "after the drain");
+  if (model.out_drain_reports != panes + 2)
+    tb_error($sformatf("the drain from pane %0d wrote %0d reports, expected %0d", CLOSED + 1,
+                       model.out_drain_reports, panes + 2));
+  corner_expect_reports(cfg, keys, key_panes, counts, 0, last_pane, $sformatf("P %0d, delay %0d", panes, delay));
+  for (longint pane = 0; pane <= last_pane; pane++) expect_report(pane, -1, 0, 4, "drain behind a force-close");
+  expect_counter(HH_CNT_PANES_CLOSED, last_pane + 1);
+  expect_counter(HH_CNT_FORCE_CLOSES, 1);
+  expect_counter(HH_CNT_SKIP_AHEADS, 0);
+  expect_counter(HH_CNT_EVENTS_LATE, 0);
+  expect_counter(HH_CNT_EVENTS_EARLY, 0);
+  expect_counter(HH_CNT_EVENTS_COUNTED, 24);
+endtask
+
+// Drains requested while a report runs and the close after it waits with events of its pane + 2 in the lanes
+task automatic test_drain_pending_close();
+  int unsigned during = 0;
+  int unsigned rounds = 0;
+  longint unsigned duration;
+  longint unsigned lag;
+  longint unsigned shortest[2] = '{NEVER, NEVER};
+  longint unsigned lag_max = 0;
+  int unsigned margins[4] = '{16, 8, 4, 2};
+  deadline = cycle + 500_000;
+  wait_init();
+
+  // Sweep the drain over the report with the output ready
+  for (longint unsigned delay = 0; delay <= 450; delay += 50) begin
+    int unsigned panes = 1 + rounds % 2;
+    corner_drain_round(panes, delay, 0, 0, during, duration, lag);
+    if (duration < shortest[panes - 1]) shortest[panes - 1] = duration;
+    if (lag > lag_max) lag_max = lag;
+    rounds++;
+  end
+
+  // Put the drain response just before the end of the report, from the durations seen
+  foreach (margins[index]) begin
+    int unsigned panes = 1 + rounds % 2;
+    longint unsigned end_delay = shortest[panes - 1] - lag_max - margins[index];
+    corner_drain_round(panes, end_delay, 0, 0, during, duration, lag);
+    rounds++;
+  end
+
+  // Hold the report at the output and release it after the drain
+  for (int unsigned index = 0; index < 4; index++) begin
+    corner_drain_round(1 + rounds % 2, 10 + 400 * index, 1, (index % 2 == 0) ? 20 : 600, during, duration, lag);
+    rounds++;
+  end
+
+  $display("MEASURED drain_pending_close rounds=%0d drains_during_report=%0d", rounds, during);
+  if (during != rounds)
+    tb_error($sformatf("only %0d of %0d drains came while the report of pane 1 ran", during, rounds));
+  run_groupby();
+endtask
