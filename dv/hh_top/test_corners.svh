@@ -145,3 +145,83 @@ task automatic test_drain_pending_close();
     tb_error($sformatf("only %0d of %0d drains came while the report of pane 1 ran", during, rounds));
   run_groupby();
 endtask
+
+// STATUS read back to back around the end of the sketch clear, at every phase
+task automatic test_status_after_clear();
+  localparam bit [31:0] CLEARING = 32'h0000_00F0;
+  localparam bit [31:0] READY = STATUS_INIT_DONE | STATUS_IDLE;
+  localparam int unsigned READS = 400;
+  localparam int unsigned MARGIN = 8;
+  bit [31:0] values[$];
+  longint unsigned accepted[$];
+  bit read_at[longint];
+  longint done_first = -1;
+  longint done_last = -1;
+  longint unsigned period = 0;
+  int unsigned rounds = 3;
+  int unsigned bad = 0;
+  deadline = cycle + 200_000;
+  wait_init();
+
+  for (int unsigned round = 0; round < rounds; round++) begin
+    longint unsigned released;
+    longint done_at = -1;
+
+    // Reset with nothing offered and start reading at this round's phase
+    reset_dut();
+    released = cycle;
+    repeat (round) @(negedge clk);
+    reg_read_burst(REG_STATUS, READS, values, accepted);
+
+    // Check every read against the reset value and the idle value
+    foreach (values[index]) begin
+      bit [31:0] value = values[index];
+      longint offset = longint'(accepted[index] - released);
+      string problem = "";
+      read_at[offset] = 1;
+      if (done_at < 0 && (value & STATUS_INIT_DONE) != 0) done_at = offset;
+      if (done_at < 0) begin
+        if (value != CLEARING) problem = $sformatf("before INIT_DONE, expected %h", CLEARING);
+      end else if ((value & STATUS_INIT_DONE) == 0) begin
+        problem = "with INIT_DONE low after it was high";
+      end else if (value[5:4] == 2'd3 || value[7:6] == 2'd3) begin
+        problem = "with INIT_DONE high and a parity clearing";
+      end else if ((value & STATUS_IDLE) == 0) begin
+        problem = "with INIT_DONE high and IDLE low";
+      end else if (value != READY) begin
+        problem = $sformatf("after INIT_DONE, expected %h", READY);
+      end
+      if (problem != "") begin
+        bad++;
+        if (bad <= 8)
+          tb_error($sformatf("reset %0d: STATUS read %0d cycles after reset reads %h %s", round, offset, value,
+                             problem));
+      end
+    end
+    if (done_at < 0) begin
+      tb_error($sformatf("reset %0d: INIT_DONE not seen in %0d reads", round, READS));
+      break;
+    end
+    if (done_at > longint'(HH_INIT_LIMIT))
+      tb_error($sformatf("reset %0d: INIT_DONE first read %0d cycles after reset", round, done_at));
+    if (done_first < 0 || done_at < done_first) done_first = done_at;
+    if (done_at > done_last) done_last = done_at;
+
+    // Take one reset per read phase
+    if (round == 0) begin
+      period = (accepted[$] - accepted[0] + READS - 2) / (READS - 1);
+      rounds = int'(period) + 2;
+      if (rounds < 4) rounds = 4;
+    end
+    $display("status_after_clear: reset %0d, phase %0d, INIT_DONE first read %0d cycles after reset", round, round,
+             done_at);
+  end
+
+  // Reads must have landed in every cycle around the end of the clear
+  if (done_first >= 0) begin
+    for (longint offset = done_first - MARGIN; offset <= done_last + MARGIN; offset++)
+      if (!read_at.exists(offset)) tb_error($sformatf("no STATUS read landed %0d cycles after reset", offset));
+  end
+  $display("MEASURED status_after_clear resets=%0d read_period=%0d init_done_read=%0d..%0d bad_reads=%0d", rounds,
+           period, done_first, done_last, bad);
+endtask

@@ -260,6 +260,7 @@ task automatic run_named_test(string name);
     "version_mix": test_version_mix();
     "version_reject": test_version_reject();
     "drain_pending_close": test_drain_pending_close();
+    "status_after_clear": test_status_after_clear();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
