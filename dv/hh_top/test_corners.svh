@@ -1,5 +1,7 @@
 // Window control corner cases
 
+localparam longint unsigned TIME_TOP = 64'h1_0000_0000_0000;
+
 // Expect every listing of a set of keys, one pane and count each, in the reports of panes first..last
 function automatic void corner_expect_reports(hh_config cfg, bit [31:0] keys[$], longint key_panes[$],
                                               int unsigned counts[$], longint first, longint last, string what);
@@ -224,4 +226,111 @@ task automatic test_status_after_clear();
   end
   $display("MEASURED status_after_clear resets=%0d read_period=%0d init_done_read=%0d..%0d bad_reads=%0d", rounds,
            period, done_first, done_last, bad);
+endtask
+
+// A skip and a drain that move the current pane close to the top of the time range
+task automatic test_drain_top_of_range();
+  hh_config cfg = new();
+  hh_config normal = new();
+  gtw_script_traffic script = new();
+  bit taken[int unsigned];
+  bit [31:0] keys[$];
+  longint key_panes[$] = '{4, 4, 5, 5};
+  int unsigned counts[$] = '{5, 4, 6, 3};
+  bit [31:0] value;
+  hh_report_end_t skip;
+  bit [1:0] response;
+  deadline = cycle + 200_000;
+  cfg.origin = TIME_TOP - 9_007;
+  cfg.window_len = 1_000;
+  cfg.lateness = 300;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  cfg.panes = 2;
+  cfg.threshold = 3;
+  cfg.top_k = 32;
+  review_keys(4, NUM_BANKS, taken, keys);
+  wait_init();
+  $display("drain_top_of_range: origin %0d, pane length %0d, P %0d", cfg.origin, cfg.window_len, cfg.panes);
+  start_run(cfg);
+  model.check_drain_count = 1;
+
+  // Skip from pane 0 to pane 4 with one watermark
+  $display("drain_top_of_range: watermark %0d", TIME_TOP - 4_001);
+  push_watermarks(script, 0, 0, TIME_TOP - 4_001);
+  send_script(script);
+  wait_report(3, 5_000);
+  if (!hh_steps::find_report_end(0, skip)) begin
+    tb_error("no skip record from pane 0");
+  end else if ((skip.flags & FLAG_REPORT_SKIP) == 0 || skip.covered != 4 || skip.start_time != cfg.origin) begin
+    tb_error($sformatf("skip record has flags %0h, %0d panes and start %0d, expected the skip flag, 4 and %0d",
+                       skip.flags, skip.covered, skip.start_time, cfg.origin));
+  end
+  expect_cur_pane(4, "after the skip");
+
+  // Events of the two open panes, just below the legal limit
+  $display("drain_top_of_range: events of panes 4 and 5");
+  push_key(script, keys[0], counts[0], TIME_TOP - 4_100, 50);
+  push_key(script, keys[1], counts[1], TIME_TOP - 4_100, 50);
+  push_key(script, keys[2], counts[2], TIME_TOP - 4_003, 3);
+  push_key(script, keys[3], counts[3], TIME_TOP - 4_003, 3);
+  send_script(script);
+  repeat (CLOSE_LATENCY + 16) @(negedge clk);
+  read_status(value);
+  if ((value & (STATUS_DATA | STATUS_IDLE)) != STATUS_DATA)
+    tb_error($sformatf("STATUS reads %h with data in panes 4 and 5", value));
+
+  // Drain through panes 4, 5 and 6
+  $display("drain_top_of_range: disable and drain");
+  stop_run();
+  drain_run();
+  check_run();
+  expect_cur_pane(7, "after the drain");
+  if (model.out_drain_reports != 3)
+    tb_error($sformatf("the drain from pane 4 wrote %0d reports, expected 3", model.out_drain_reports));
+  corner_expect_reports(cfg, keys, key_panes, counts, 4, 6, "drain near the top");
+  for (longint pane = 4; pane <= 6; pane++) expect_report(pane, -1, 0, 3, "drain near the top");
+  expect_counter(HH_CNT_PANES_CLOSED, 4);
+  expect_counter(HH_CNT_SKIP_AHEADS, 1);
+  expect_counter(HH_CNT_FORCE_CLOSES, 0);
+  expect_counter(HH_CNT_EVENTS_LATE, 0);
+  expect_counter(HH_CNT_EVENTS_EARLY, 0);
+  expect_counter(HH_CNT_EVENTS_COUNTED, 18);
+
+  // Start again from idle at an ordinary origin
+  normal.origin = 3_000_000;
+  normal.window_len = 1_000;
+  normal.lateness = 0;
+  normal.idle_timeout = 0;
+  normal.source_enable = 64'h1;
+  normal.panes = 1;
+  normal.threshold = 3;
+  normal.top_k = 32;
+  key_panes = '{0, 0, 1, 1};
+  $display("drain_top_of_range: new run at origin %0d", normal.origin);
+  start_run(normal);
+  expect_cur_pane(0, "after the enable from idle");
+  foreach (keys[index])
+    push_key(script, keys[index], counts[index], normal.start_of(key_panes[index]), normal.window_len);
+  send_script(script);
+  close_pane(normal, 0, 0, 0);
+  finish_run();
+  expect_cur_pane(2, "after the second drain");
+  corner_expect_reports(normal, keys, key_panes, counts, 0, 1, "run after the top");
+  expect_counter(HH_CNT_PANES_CLOSED, 2);
+  expect_counter(HH_CNT_SKIP_AHEADS, 0);
+  expect_counter(HH_CNT_EVENTS_LATE, 0);
+  expect_counter(HH_CNT_EVENTS_COUNTED, 18);
+
+  // The top must still refuse an enable whose boundaries do not fit
+  normal.origin = TIME_TOP - 4_000;
+  write_config(normal);
+  reg_write_strobe(REG_CTRL, CTRL_ENABLE, 4'hF, response);
+  expect_response(response, RESP_SLVERR, "enable with ORIGIN + 4 x length at 2^48");
+  read_status(value);
+  if ((value & (STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE | (7 << STATUS_REFUSE_LSB))) !=
+      (STATUS_INIT_DONE | STATUS_IDLE | (4 << STATUS_REFUSE_LSB)))
+    tb_error($sformatf("STATUS reads %h after the refused enable, expected REFUSE 4 on an idle engine", value));
+  print_measured("drain_top_of_range");
+  run_groupby();
 endtask

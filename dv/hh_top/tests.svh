@@ -261,6 +261,7 @@ task automatic run_named_test(string name);
     "version_reject": test_version_reject();
     "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
+    "drain_top_of_range": test_drain_top_of_range();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
