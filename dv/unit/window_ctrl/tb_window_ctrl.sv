@@ -12,6 +12,7 @@ module tb_window_ctrl;
   localparam int unsigned CLOSE_BOUND = 64;
   localparam int unsigned FLUSH_BOUND = 4;
   localparam int unsigned INIT_CYCLES = 60;
+  localparam longint unsigned RANGE_END = 64'd1 << TIME_W;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -38,6 +39,7 @@ module tb_window_ctrl;
   logic                                  freeze;
   logic                                  ingest_open;
   logic                                  tracker_restart;
+  logic                                  status_init_done;
   logic                                  idle;
   logic                                  drain_done;
   logic                                  flush_start;
@@ -76,6 +78,7 @@ module tb_window_ctrl;
       .o_freeze               (freeze),
       .o_ingest_open          (ingest_open),
       .o_tracker_restart      (tracker_restart),
+      .o_init_done            (status_init_done),
       .o_idle                 (idle),
       .o_drain_done           (drain_done),
       .o_flush_start          (flush_start),
@@ -177,6 +180,11 @@ module tb_window_ctrl;
 
   function automatic longint unsigned start_of(input longint unsigned window);
     return ref_origin + window * ref_len;
+  endfunction
+
+  // A boundary past the time range reads all ones
+  function automatic longint unsigned bound_of(input longint unsigned window);
+    return (start_of(window) >= RANGE_END) ? RANGE_END - 1 : start_of(window);
   endfunction
 
   function automatic longint unsigned threshold_of(input longint unsigned window);
@@ -365,6 +373,9 @@ module tb_window_ctrl;
     if (!init_done && (state[0] != TABLE_CLEARING || state[1] != TABLE_CLEARING)) begin
       fail("a table left clearing before the clear was done");
     end
+    if (status_init_done != (state[0] != TABLE_CLEARING && state[1] != TABLE_CLEARING)) begin
+      fail($sformatf("init done %b with table states %0d %0d", status_init_done, state[0], state[1]));
+    end
     if ((state[0] == TABLE_CLEARING || state[1] == TABLE_CLEARING) && ingest_open) begin
       fail("ingest open while clearing");
     end
@@ -416,13 +427,13 @@ module tb_window_ctrl;
       if (bounds.cur_index != WINDOW_W'(abs_index)) begin
         fail($sformatf("index %0d, reference %0d", bounds.cur_index, abs_index));
       end
-      if (bounds.cur_start != TIME_W'(start_of(
+      if (bounds.cur_start != TIME_W'(bound_of(
               abs_index
-          )) || bounds.next_start != TIME_W'(start_of(
+          )) || bounds.next_start != TIME_W'(bound_of(
               abs_index + 1
-          )) || bounds.next_end != TIME_W'(start_of(
+          )) || bounds.next_end != TIME_W'(bound_of(
               abs_index + 2
-          )) || bounds.far_end != TIME_W'(start_of(
+          )) || bounds.far_end != TIME_W'(bound_of(
               abs_index + 3
           ))) begin
         fail($sformatf(
@@ -488,7 +499,7 @@ module tb_window_ctrl;
         fail("flush command while the previous one is outstanding");
       end
       if (flush_scan) begin
-        if (flush_window != WINDOW_W'(abs_index - 1) || flush_window_start != TIME_W'(start_of(
+        if (flush_window != WINDOW_W'(abs_index - 1) || flush_window_start != TIME_W'(bound_of(
                 abs_index - 1
             )) || flush_windows_covered != 32'd1 || flush_parity != abs_index[0] ^ 1'b1) begin
           fail($sformatf("flush command for window %0d at %0d", flush_window, flush_window_start));
@@ -540,8 +551,8 @@ module tb_window_ctrl;
       end
     end
 
-    // Idle must only be reported when everything is empty
-    if (idle && !prev_idle_ok) begin
+    // Idle must only be reported when everything is empty, and may rise as the tables open
+    if (idle && !(prev_idle_ok && table_open == 2'b11)) begin
       fail("idle reported with work outstanding");
     end
 
@@ -671,6 +682,9 @@ module tb_window_ctrl;
     if (rst_n) begin
       observe();
       model_step();
+    end else begin
+      prev_state[0] = TABLE_CLEARING;
+      prev_state[1] = TABLE_CLEARING;
     end
 
     // What the unit samples at the next edge
@@ -685,8 +699,8 @@ module tb_window_ctrl;
     force_win_hist[0] = force_window;
     drain_hist[0] = drain_open;
 
-    // Idle needs both tables open and empty, no flush and nothing in the pipeline; a boundary load may run
-    prev_idle_ok = table_open == 2'b11 && !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
+    // Idle needs both tables empty, no flush and nothing in the pipeline; a boundary load may run
+    prev_idle_ok = !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
         && (pending.size() == 0) && (enq_requests.size() == 0) && !scan_busy;
 
     // Decide a load on enable the way the registers see it
@@ -798,10 +812,41 @@ module tb_window_ctrl;
     cfg.lateness = lateness;
   endtask
 
+  // After reset the clear shows as done, the tables open and idle rises in one cycle
+  task automatic test_status_after_reset();
+    int unsigned count;
+    $display("[%0d] status after reset", cycle);
+    rst_n = 1'b0;
+    step_cycles(4);
+    rst_n = 1'b1;
+    step_cycles(INIT_CYCLES);
+    init_done = 1'b1;
+    for (count = 0; table_state[0] == TABLE_CLEARING || table_state[1] == TABLE_CLEARING; count++) begin
+      if (status_init_done || idle) begin
+        fail($sformatf("init done %b, idle %b while the tables clear", status_init_done, idle));
+      end
+      if (count > 4) begin
+        fail("tables did not open after the clear");
+        break;
+      end
+      step_cycles(1);
+    end
+    $display("  tables open %0d cycles after the clear, init done %b, idle %b", count, status_init_done, idle);
+    for (count = 0; count < 20; count++) begin
+      if (!status_init_done || !idle || table_open != 2'b11) begin
+        fail($sformatf("idle block after the clear shows init done %b, idle %b, tables open %b", status_init_done,
+                       idle, table_open));
+        break;
+      end
+      step_cycles(1);
+    end
+  endtask
+
   // Reset, a clear with an early enable, and the first load
   task automatic test_reset_and_load();
     $display("[%0d] reset, clear and load", cycle);
     rst_n = 1'b0;
+    init_done = 1'b0;
     step_cycles(4);
     rst_n = 1'b1;
     step_cycles(1);
@@ -1225,6 +1270,145 @@ module tb_window_ctrl;
     configure(48'd1, 48'd7, 48'd3);
   endtask
 
+  // A drain request while a force-close waits for a flush. The records behind the force-close reach
+  // their table only after the request, and the drain must still count them.
+  task automatic test_drain_behind_force();
+    longint unsigned window;
+    int unsigned closes_before;
+    int unsigned scans_before;
+    int unsigned count;
+    bit released;
+    $display("[%0d] drain behind a pending force-close", cycle);
+    scan_delay_min = 300;
+    scan_delay_max = 300;
+    wait_tables_open();
+    window = abs_index;
+    closes_before = closes;
+    scans_before = flushes_scan;
+
+    // Close a window with data in both open windows
+    enqueue(0, 2);
+    enqueue(1, 2);
+    set_eff(threshold_of(window));
+    wait_index(window + 1, "close ahead of the force-close");
+    step_cycles(20);
+
+    // Records of window + 3 wait in a lane and ask for the close of window + 1
+    extra_busy = 1'b1;
+    force_window[0] = WINDOW_W'(window + 1);
+    force_req[0] = 1'b1;
+    step_cycles(5);
+    enable = 1'b0;
+    step_cycles(4);
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+
+    // Once window + 1 closes, the records are next and wait for their table
+    released = 1'b0;
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000) begin
+        fail("drain behind a force-close never finished");
+        break;
+      end
+      if (!released && abs_index == window + 2) begin
+        force_req[0] = 1'b0;
+        repeat (4) enq_requests.push_back(1);
+        extra_busy = 1'b0;
+        released = 1'b1;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+    if (!released) begin
+      fail("the force-close did not happen");
+    end
+
+    // Window + 2 closes for the data of its next window, then window + 3 for its own
+    if (closes - closes_before != 4 || flushes_scan - scans_before != 4) begin
+      fail($sformatf("drain behind a force-close: %0d closes and %0d flushes, expected 4", closes - closes_before,
+                     flushes_scan - scans_before));
+    end
+    expect_index(window + 4, "drain behind a force-close");
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11 || flights.size() != 0 || pending.size() != 0
+        || enq_requests.size() != 0) begin
+      fail("drain behind a force-close done with data left");
+    end
+    step_cycles(2);
+    if (!idle) begin
+      fail("not idle after the drain behind a force-close");
+    end
+    $display("  drained through window %0d", abs_index - 1);
+    scan_delay_min = 10;
+    scan_delay_max = 60;
+    pulse_enable();
+    wait_until_open();
+  endtask
+
+  // Windows at the top of the time range. The boundaries kept ahead pass 2^48 and must read all ones,
+  // so that classification and the close rule stay exact.
+  task automatic test_top_of_range();
+    longint unsigned window;
+    int unsigned count;
+    $display("[%0d] top of the time range", cycle);
+    scan_delay_min = 10;
+    scan_delay_max = 40;
+    wait_tables_open();
+    run_drain(0, 0, -1, "drain before the top of the range");
+    configure(TIME_W'(RANGE_END - 9_007), 48'd1000, 48'd300);
+    pulse_enable();
+    wait_until_open();
+    expect_index(0, "load near the top of the range");
+
+    // Skip to window 4, then drain one record in window 4 and one in window 5
+    set_eff(RANGE_END - 4_001);
+    wait_index(4, "skip near the top of the range");
+    wait_tables_open();
+    run_drain(1, 1, 2, "drain near the top of the range");
+    expect_index(6, "drain near the top of the range");
+
+    // Land a record in each new current window, as a block does whose tables report data for later
+    // windows, until the current window starts past 2^48
+    live[abs_index[0]] = 1'b1;
+    content[abs_index[0]].push_back(abs_index);
+    window = abs_index;
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+    for (count = 0; abs_index < 11; count++) begin
+      if (count > 5000 || drain_done) begin
+        fail($sformatf("drain past the top of the range stopped at window %0d", abs_index));
+        break;
+      end
+      step_cycles(1);
+      if (abs_index != window && abs_index < 11) begin
+        window = abs_index;
+        live[abs_index[0]] = 1'b1;
+        content[abs_index[0]].push_back(abs_index);
+      end
+    end
+
+    // Resume while the last flush runs, with the watermark still at the top of the legal range
+    pulse_enable();
+    drain_open = 1'b0;
+    expect_index(11, "resume past the top of the range");
+    if (bounds.cur_start != '1 || bounds.far_end != '1) begin
+      fail($sformatf("boundaries past the range read %0h and %0h", bounds.cur_start, bounds.far_end));
+    end
+    hold_index(200, "resume past the top of the range");
+    $display("  current window %0d starts at %0h", abs_index, bounds.cur_start);
+
+    // Leave the range through a drain and a reload
+    wait_tables_open();
+    run_drain(0, 0, 0, "drain past the top of the range");
+    configure(48'd3_000_000, 48'd500, 48'd100);
+    pulse_enable();
+    wait_until_open();
+    expect_index(0, "reload after the top of the range");
+  endtask
+
   // Random traffic, watermarks, force requests, flush delays and drains
   task automatic test_random();
     longint unsigned jump;
@@ -1356,6 +1540,7 @@ module tb_window_ctrl;
     flushes_scan = 0;
     flushes_end = 0;
 
+    test_status_after_reset();
     test_reset_and_load();
     test_close_causes();
     test_pending_close();
@@ -1363,6 +1548,8 @@ module tb_window_ctrl;
     test_drain();
     test_enable();
     test_random();
+    test_drain_behind_force();
+    test_top_of_range();
 
     $display(
         "MEASURED window_closes %0d forced %0d skips %0d scan_flushes %0d end_only_flushes %0d",
