@@ -46,7 +46,7 @@ task automatic corner_drain_round(int unsigned panes, longint unsigned delay, bi
   start_run(cfg);
   model.check_drain_count = 1;
 
-  // Fill panes 0, 1 and 2 and close pane 0
+  // Fill panes 0, 1 and 2, which force-closes pane 0, and close pane 0
   for (int unsigned index = 0; index < 4; index++)
     push_key(script, keys[index], counts[index], cfg.start_of(key_panes[index]), cfg.window_len);
   send_script(script);
@@ -100,7 +100,8 @@ task automatic corner_drain_round(int unsigned panes, longint unsigned delay, bi
   corner_expect_reports(cfg, keys, key_panes, counts, 0, last_pane, $sformatf("P %0d, delay %0d", panes, delay));
   for (longint pane = 0; pane <= last_pane; pane++) expect_report(pane, -1, 0, 4, "drain behind a force-close");
   expect_counter(HH_CNT_PANES_CLOSED, last_pane + 1);
-  expect_counter(HH_CNT_FORCE_CLOSES, 1);
+  // Pane 2's fill events force-close pane 0, and pane 4's events force-close pane 2
+  expect_counter(HH_CNT_FORCE_CLOSES, 2);
   expect_counter(HH_CNT_SKIP_AHEADS, 0);
   expect_counter(HH_CNT_EVENTS_LATE, 0);
   expect_counter(HH_CNT_EVENTS_EARLY, 0);
