@@ -648,7 +648,7 @@ class CounterModel:
         self.counters = [0] * COUNTERS
         self.current, self.released = 0, 1
         self.busy_until, self.opens, self.due, self.force = -1, None, None, None
-        self.draining, self.drain_closes, self.drained = False, 0, False
+        self.draining, self.drained = False, False
         self.lane, self.stored, self.flushes = deque(), {}, []
         self.slow = ()
         self.emit(cycle, "run " + " ".join(map(str, run)))
@@ -669,8 +669,7 @@ class CounterModel:
             by_watermark = watermark >= self.start(self.current + 1) + self.lateness and not self.draining
             passed_both = watermark >= self.start(self.current + 2) + self.lateness
             if self.draining:
-                if any(self.data) and self.drain_closes < 2:
-                    self.drain_closes += 1
+                if any(self.data):
                     self.close(cycle, False)
                 else:
                     self.drained = True
