@@ -1060,11 +1060,13 @@ package gtw_du_tb_pkg;
       held_logged = 1;
     endfunction
 
+    // A drain closes the current window for as long as it or the next one holds data. No event can count
+    // beyond the window after the close bound, so the drain ends at most two windows past that bound.
     function void note_drain(longint unsigned cycle);
       draining = 1;
       drain_cycle = cycle;
       drain_hi = ingest.cur_hi;
-      ingest.raise_hi(cur + 2, cycle);
+      ingest.raise_hi(ingest.cur_hi + 2, cycle);
     endfunction
 
     // Expected records of the walk of one window in the exact order of the specification
@@ -1566,6 +1568,10 @@ package gtw_du_tb_pkg;
           status_error($sformatf("%s: IDLE %0d, which the model rules out in those cycles", what, value[2]));
         if (value[2] && (value[12] || value[7:4] != 0))
           status_error($sformatf("%s: IDLE with a parity not open or holding data", what));
+
+        // A drain ends only once neither open window holds data, and leaves the counter idle
+        if (value[3] && (!value[2] || value[12] || value[11] || value[7:4] != 0))
+          status_error($sformatf("%s: DRAIN_DONE on a counter that is not idle", what));
         if (!enabled_allowed[value[1]])
           status_error($sformatf("%s: ENABLED %0d, which the model rules out in those cycles", what, value[1]));
         if (!drain_allowed[value[3]])
