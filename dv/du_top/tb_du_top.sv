@@ -510,16 +510,21 @@ module tb_du_top;
     if (address == REG_CTRL && answer.response != RESP_OKAY && strobe[0] && data[0]) model.note_refused_enable();
   endtask
 
-  task automatic reg_read(input bit [ADDR_W-1:0] address, output bit [31:0] data, output bit [1:0] response);
+  task automatic reg_read_raw(input bit [ADDR_W-1:0] address, output reg_answer_t answer);
     int unsigned ticket = read_issued++;
-    reg_answer_t answer;
     read_requests.push_back('{address, 32'h0, 4'h0, 1'b0});
     // Loop on the count as in reg_write_raw
     while (read_served <= ticket) @(read_served);
     answer = read_answers.pop_front();
+    if (address == REG_STATUS && answer.response == RESP_OKAY)
+      model.note_status(answer.accept_cycle, answer.done_cycle, answer.data);
+  endtask
+
+  task automatic reg_read(input bit [ADDR_W-1:0] address, output bit [31:0] data, output bit [1:0] response);
+    reg_answer_t answer;
+    reg_read_raw(address, answer);
     data = answer.data;
     response = answer.response;
-    if (address == REG_STATUS && response == RESP_OKAY) model.note_status(answer.accept_cycle, answer.done_cycle, data);
   endtask
 
   // Common steps live in a class so that the compiler keeps one copy of each instead of one per call

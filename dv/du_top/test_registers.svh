@@ -254,3 +254,89 @@ task automatic test_registers();
   register_steps::check_config("after the drain");
   run_groupby();
 endtask
+
+localparam int unsigned CLEAR_READ_PHASES = 6;
+localparam longint unsigned CLEAR_EDGE_SPAN = 16;
+localparam int unsigned CLEAR_READS_AFTER = 24;
+localparam longint unsigned CLEAR_WORDS = 8_192;
+localparam bit [31:0] STATUS_CLEARING = 32'h0000_00F0;
+
+// STATUS read back to back through the register clear after reset, starting one cycle later after each
+// reset, so that the reads together fall in every cycle around the end of the clear
+task automatic test_status_after_clear();
+  bit [31:0] ready = STATUS_INIT_DONE | STATUS_IDLE;
+  bit read_low[longint unsigned];
+  bit read_high[longint unsigned];
+  longint unsigned last_low = 0;
+  longint unsigned first_high = NEVER;
+  int unsigned reads_total = 0;
+  int unsigned missing = 0;
+  deadline = cycle + 200_000;
+  expect_not_ready = 1;
+  for (int unsigned phase = 0; phase < CLEAR_READ_PHASES; phase++) begin
+    longint unsigned release_cycle;
+    longint unsigned rise = NEVER;
+    longint unsigned low_last = 0;
+    int unsigned after = 0;
+    reset_dut();
+    release_cycle = cycle;
+    repeat (phase) @(negedge clk);
+    while (after < CLEAR_READS_AFTER) begin
+      reg_answer_t answer;
+      longint unsigned offset;
+      bit [31:0] value;
+      string what;
+      reg_read_raw(REG_STATUS, answer);
+      offset = answer.accept_cycle - release_cycle;
+      value = answer.data;
+      what = $sformatf("status_after_clear: reset %0d, STATUS read %0d cycles after the reset", phase, offset);
+      reads_total++;
+      if (answer.response != RESP_OKAY) tb_error($sformatf("%s got response %0d", what, answer.response));
+
+      // Before the end of the clear
+      if (!value[0]) begin
+        read_low[offset] = 1;
+        low_last = offset;
+        if (rise != NEVER) tb_error($sformatf("%s shows %h, INIT_DONE fell after it was read set", what, value));
+        else if (value != STATUS_CLEARING) tb_error($sformatf("%s shows %h during the clear, expected %h", what, value,
+                                                              STATUS_CLEARING));
+        if (offset > DU_INIT_LIMIT) begin
+          tb_error($sformatf("%s: INIT_DONE still low", what));
+          break;
+        end
+        continue;
+      end
+
+      // After it, with every field of an idle counter that was never enabled
+      read_high[offset] = 1;
+      if (rise == NEVER) begin
+        rise = offset;
+        if (answer.done_cycle + STATUS_LAG - release_cycle < CLEAR_WORDS)
+          tb_error($sformatf("%s shows INIT_DONE before %0d words can have been cleared", what, CLEAR_WORDS));
+      end
+      for (int unsigned parity = 0; parity < 2; parity++)
+        if (value[STATUS_PARITY0_LSB + 2 * parity +: 2] == TABLE_STATE_CLEARING)
+          tb_error($sformatf("%s shows %h, INIT_DONE with parity %0d clearing", what, value, parity));
+      if (!value[2]) tb_error($sformatf("%s shows %h, INIT_DONE high with IDLE low", what, value));
+      if (value != ready) tb_error($sformatf("%s shows %h after the clear, expected %h", what, value, ready));
+      after++;
+    end
+    $display("status_after_clear: reset %0d, last read clearing %0d and first read with INIT_DONE %0d cycles after it",
+             phase, low_last, rise);
+    if (low_last > last_low) last_low = low_last;
+    if (rise < first_high) first_high = rise;
+  end
+
+  // The clear ends in the same cycle after every reset, and some read fell in each cycle around it
+  if (last_low >= first_high)
+    tb_error($sformatf("status_after_clear: INIT_DONE read low %0d cycles after a reset and high %0d cycles after another",
+                       last_low, first_high));
+  for (longint unsigned offset = first_high - CLEAR_EDGE_SPAN; offset <= first_high + CLEAR_EDGE_SPAN; offset++)
+    if (!read_low.exists(offset) && !read_high.exists(offset)) missing++;
+  if (missing != 0)
+    tb_error($sformatf("status_after_clear: %0d cycles within %0d of the end of the clear had no read", missing,
+                       CLEAR_EDGE_SPAN));
+  expect_not_ready = 0;
+  $display("MEASURED status_after_clear reads=%0d resets=%0d last_clearing_read=%0d first_init_done_read=%0d %s",
+           reads_total, CLEAR_READ_PHASES, last_low, first_high, $sformatf("unread_cycles_near_edge=%0d", missing));
+endtask

@@ -148,6 +148,7 @@ task automatic run_named_test(string name);
     "review_drain_next_only": test_review_drain_next_only();
     "review_release_stall": test_review_release_stall();
     "review_clear_count": test_review_clear_count();
+    "status_after_clear": test_status_after_clear();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
