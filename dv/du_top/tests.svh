@@ -125,6 +125,7 @@ endfunction
 `include "test_windows.svh"
 `include "test_output.svh"
 `include "test_review.svh"
+`include "test_drain.svh"
 `include "test_registers.svh"
 
 // Run the task test_<name>
@@ -148,6 +149,7 @@ task automatic run_named_test(string name);
     "review_drain_next_only": test_review_drain_next_only();
     "review_release_stall": test_review_release_stall();
     "review_clear_count": test_review_clear_count();
+    "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
     default: tb_error($sformatf("unknown test %s", name));
   endcase

@@ -1,0 +1,166 @@
+// Drain tests
+
+localparam int unsigned PENDING_BEATS = 10;
+localparam longint unsigned PENDING_BEAT_DELAY = 100;
+localparam longint unsigned PENDING_DRAIN_DELAYS[3] = '{20, 4_000, 8_000};
+
+// Helpers, kept in a class so that each is compiled once
+class drain_steps;
+  // One event of a window at a random time in it, in the given campaign
+  static function automatic bit [RECORD_W-1:0] window_event(du_config cfg, longint window, int unsigned campaign);
+    return make_du_event($urandom_range(TYPE_CLICK, TYPE_IMPRESSION), 0, 16'(campaign), {$urandom, $urandom},
+                         cfg.start_of(window) + $urandom_range(32'(cfg.window_len - 1)));
+  endfunction
+
+  // Offer lane traffic at full rate and wait until it is taken
+  static task automatic offer_lanes(du_lane_traffic lanes, longint unsigned limit, string what);
+    longint unsigned start = cycle;
+    source_probability = '{1.0, 1.0};
+    traffic = lanes;
+    source_run = 1;
+    while (!lanes.finished() || source_pending[0] || source_pending[1]) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        tb_error($sformatf("%s: the beats were not taken within %0d cycles", what, limit));
+        break;
+      end
+    end
+    source_run = 0;
+    source_probability = '{0.5, 0.5};
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Clear ENABLE and check that the ports stop
+  static task automatic disable_ingest(string what);
+    reg_write_ok(REG_CTRL, 0);
+    ingest_on = 0;
+    repeat (2) @(negedge clk);
+    #(SAMPLE_DELAY);
+    if (s_tready !== '0) tb_error($sformatf("%s: TREADY still high two cycles after the disable", what));
+    @(negedge clk);
+  endtask
+
+  // Idle counter after a drain, with the current window where the drain left it
+  static task automatic expect_drained(longint window, du_config cfg, string what);
+    longint unsigned start;
+    expect_read(REG_STATUS, STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE, {what, ": STATUS after the drain"});
+    expect_read(REG_CUR_WINDOW, 32'(window), {what, ": CUR_WINDOW after the drain"});
+    reg_read_wide(REG_CUR_START_LO, start);
+    if (start != (cfg.start_of(window) & MAX48))
+      tb_error($sformatf("%s: CUR_START reads %0d after the drain, expected %0d", what, start,
+                         cfg.start_of(window) & MAX48));
+  endtask
+endclass
+
+// Events of window 3 force-close window 1 behind the flush of window 0 and wait in their lanes. The drain
+// comes at several points of that flush and must take windows 0 to 3 out before DRAIN_DONE.
+task automatic test_drain_pending_close();
+  deadline = cycle + 400_000;
+  wait_init();
+  status_poll_on = 1;
+  foreach (PENDING_DRAIN_DELAYS[step]) begin
+    du_config cfg = du_steps::default_config();
+    gtw_script_traffic script = new();
+    du_lane_traffic lanes = new();
+    int unsigned campaigns[$];
+    bit seen_0[int unsigned];
+    bit seen_1[int unsigned];
+    bit seen_3[int unsigned];
+    du_handover walk;
+    du_handover next;
+    longint unsigned beat_cycle;
+    longint unsigned drain_cycle;
+    int errors_before = error_count;
+    bit [31:0] status;
+    bit [31:0] current;
+    cfg.window_len = 1_000;
+    cfg.lateness = 0;
+    cfg.source_enable = 64'h1;
+    repeat (4) campaigns.push_back($urandom_range(DU_CAMPAIGNS - 1));
+    $display("drain_pending_close: drain %0d cycles after the events of window 3", PENDING_DRAIN_DELAYS[step]);
+    start_run(cfg);
+
+    // Ten beats, each with one event of window 0 and one of window 1
+    for (int unsigned beat = 0; beat < PENDING_BEATS; beat++) begin
+      int unsigned campaign_0 = campaigns[$urandom_range(campaigns.size() - 1)];
+      int unsigned campaign_1 = campaigns[$urandom_range(campaigns.size() - 1)];
+      bit [RECORD_W-1:0] first = drain_steps::window_event(cfg, 0, campaign_0);
+      bit [RECORD_W-1:0] second = drain_steps::window_event(cfg, 1, campaign_1);
+      seen_0[campaign_0] = 1;
+      seen_1[campaign_1] = 1;
+      if ($urandom_range(1)) script.push_pair($urandom_range(1), first, second);
+      else script.push_pair($urandom_range(1), second, first);
+    end
+    run_traffic(script, 5_000);
+
+    // Close window 0 by the watermark and wait for its walk
+    repeat (DU_CLOSE_LATENCY + 16) @(negedge clk);
+    push_watermarks(script, 0, 0, cfg.start_of(1) + cfg.lateness);
+    run_traffic(script, 5_000);
+    wait_handover(0, 5_000);
+    walk = review_steps::handover_of(0, 1);
+    if (walk == null) begin
+      tb_error("drain_pending_close: no walk of window 0");
+      break;
+    end
+
+    // One beat on each port with four events of window 3, which force-close window 1 while the walk runs
+    while (cycle + 1 < walk.cycle + PENDING_BEAT_DELAY) @(negedge clk);
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      int unsigned campaign = campaigns[$urandom_range(campaigns.size() - 1)];
+      seen_3[campaign] = 1;
+      lanes.push(lane, drain_steps::window_event(cfg, 3, campaign), cycle + 1);
+    end
+    drain_steps::offer_lanes(lanes, 1_000, "drain_pending_close");
+    beat_cycle = model.ingest.du_events[$].cycle;
+    if (model.ingest.events_in != 2 * PENDING_BEATS + NUM_LANES)
+      tb_error($sformatf("drain_pending_close: %0d events taken, expected %0d", model.ingest.events_in,
+                         2 * PENDING_BEATS + NUM_LANES));
+
+    // Window 1 stays current while the walk owns parity 0
+    read_status(status);
+    reg_read_ok(REG_CUR_WINDOW, current);
+    if (walk.done_cycle == NEVER &&
+        (current != 1 || review_steps::parity_state(status, 0) != TABLE_STATE_FLUSHING || !status[12]))
+      tb_error($sformatf("drain_pending_close: CUR_WINDOW reads %0d and STATUS %h during the walk of window 0",
+                         current, status));
+
+    // Disable and drain while the walk still runs
+    while (cycle < beat_cycle + PENDING_DRAIN_DELAYS[step]) @(negedge clk);
+    drain_steps::disable_ingest("drain_pending_close");
+    drain_run();
+    drain_cycle = model.ctrl_writes[$].first;
+    if (walk.done_cycle <= drain_cycle)
+      tb_error($sformatf("drain_pending_close: the walk of window 0 ended at cycle %0d, before the drain at %0d",
+                         walk.done_cycle, drain_cycle));
+    check_run(40_000);
+    drain_steps::expect_drained(4, cfg, "drain_pending_close");
+
+    // Window 0 and 1 with their events, window 2 empty, then window 3
+    if (model.ends.size() != 4)
+      tb_error($sformatf("drain_pending_close: %0d window-end records, expected 4", model.ends.size()));
+    review_steps::expect_end("drain_pending_close", 0, 0, 0, 1, seen_0.size(), PENDING_BEATS);
+    review_steps::expect_end("drain_pending_close", 1, 1, 0, 1, seen_1.size(), PENDING_BEATS);
+    review_steps::expect_end("drain_pending_close", 2, 2, 0, 1, 0, 0);
+    review_steps::expect_end("drain_pending_close", 3, 3, 0, 1, seen_3.size(), NUM_LANES);
+    for (longint window = 1; window <= 3; window++) begin
+      du_handover previous = review_steps::handover_of(window - 1, 1);
+      next = review_steps::handover_of(window, 1);
+      if (previous == null || next == null || next.cycle <= previous.end_cycle)
+        tb_error($sformatf("drain_pending_close: window %0d was not handed over after the window-end record of %0d",
+                           window, window - 1));
+    end
+    expect_counter(DU_CNT_FORCE_CLOSES, 1);
+    expect_counter(DU_CNT_WINDOWS_CLOSED, 4);
+    expect_counter(DU_CNT_EVENTS_COUNTED, 2 * PENDING_BEATS + NUM_LANES);
+    expect_exact("drain_pending_close", seen_0.size() + seen_1.size() + seen_3.size());
+    $display("MEASURED drain_pending_close step=%0d drain_into_walk=%0d walk_done_after_drain=%0d %s", step,
+             drain_cycle - walk.cycle, longint'(walk.done_cycle) - longint'(drain_cycle),
+             $sformatf("last_window_end_after_drain=%0d",
+                       model.ends.size() != 0 ? longint'(model.ends[$].cycle) - longint'(drain_cycle) : -1));
+    if (error_count != errors_before) break;
+  end
+  status_poll_on = 0;
+  print_measured("drain_pending_close");
+  run_groupby();
+endtask
