@@ -3,6 +3,8 @@
 localparam int unsigned PENDING_BEATS = 10;
 localparam longint unsigned PENDING_BEAT_DELAY = 100;
 localparam longint unsigned PENDING_DRAIN_DELAYS[3] = '{20, 4_000, 8_000};
+localparam longint unsigned TIME_TOP = 64'd1 << 48;
+localparam int unsigned TOP_EVENTS = 6;
 
 // Helpers, kept in a class so that each is compiled once
 class drain_steps;
@@ -162,5 +164,74 @@ task automatic test_drain_pending_close();
   end
   status_poll_on = 0;
   print_measured("drain_pending_close");
+  run_groupby();
+endtask
+
+// A skip and a drain near the top of the 48-bit time range, then a run with a normal origin
+task automatic test_drain_top_of_range();
+  du_config cfg = du_steps::default_config();
+  du_config normal = du_steps::default_config();
+  gtw_script_traffic script = new();
+  int unsigned campaigns[$];
+  int unsigned normal_campaigns[$] = '{2, 400};
+  bit seen_4[int unsigned];
+  bit seen_5[int unsigned];
+  int unsigned normal_events;
+  deadline = cycle + 200_000;
+  wait_init();
+  status_poll_on = 1;
+  cfg.window_len = 1_000;
+  cfg.lateness = 300;
+  cfg.origin = TIME_TOP - 9_007;
+  cfg.source_enable = 64'h1;
+  repeat (3) campaigns.push_back($urandom_range(DU_CAMPAIGNS - 1));
+  $display("drain_top_of_range: origin %0d, skip to window 4", cfg.origin);
+  start_run(cfg);
+
+  // A watermark that skips the empty windows 0 to 3
+  push_watermarks(script, 0, 0, TIME_TOP - 4_001);
+  run_traffic(script, 5_000);
+  wait_window_end(3, 5_000);
+  if (model.cur != 4) tb_error($sformatf("drain_top_of_range: the skip reached window %0d, expected 4", model.cur));
+
+  // Events of windows 4 and 5 at the last legal times
+  for (int unsigned index = 0; index < TOP_EVENTS; index++) begin
+    int unsigned campaign = campaigns[$urandom_range(campaigns.size() - 1)];
+    seen_4[campaign] = 1;
+    script.push_lane($urandom_range(NUM_LANES - 1),
+                     make_du_event(TYPE_IMPRESSION, 0, 16'(campaign), {$urandom, $urandom}, TIME_TOP - 4_100));
+    campaign = campaigns[$urandom_range(campaigns.size() - 1)];
+    seen_5[campaign] = 1;
+    script.push_lane($urandom_range(NUM_LANES - 1),
+                     make_du_event(TYPE_CLICK, 0, 16'(campaign), {$urandom, $urandom}, TIME_TOP - 4_003));
+  end
+  if (cfg.window_of(TIME_TOP - 4_100) != 4 || cfg.window_of(TIME_TOP - 4_003) != 5)
+    tb_error("drain_top_of_range: the event times are not in windows 4 and 5");
+  run_traffic(script, 5_000);
+  $display("drain_top_of_range: disable and drain from window 4");
+  finish_run(40_000);
+  drain_steps::expect_drained(6, cfg, "drain_top_of_range");
+  if (model.ends.size() != 3)
+    tb_error($sformatf("drain_top_of_range: %0d window-end records, expected 3", model.ends.size()));
+  review_steps::expect_end("drain_top_of_range", 0, 0, 1, 4, 0, 0);
+  review_steps::expect_end("drain_top_of_range", 1, 4, 0, 1, seen_4.size(), TOP_EVENTS);
+  review_steps::expect_end("drain_top_of_range", 2, 5, 0, 1, seen_5.size(), TOP_EVENTS);
+  expect_counter(DU_CNT_SKIP_AHEADS, 1);
+  expect_exact("drain_top_of_range", seen_4.size() + seen_5.size());
+  print_measured("drain_top_of_range");
+
+  // An enable from idle with a normal origin and a short run
+  $display("drain_top_of_range: run from origin 0");
+  start_run(normal);
+  normal_events = review_steps::push_window(script, normal, 0, normal_campaigns, 50);
+  run_traffic(script, 5_000);
+  finish_run(20_000);
+  status_poll_on = 0;
+  drain_steps::expect_drained(1, normal, "drain_top_of_range");
+  if (model.ends.size() != 1)
+    tb_error($sformatf("drain_top_of_range: %0d window-end records in the normal run, expected 1", model.ends.size()));
+  review_steps::expect_end("drain_top_of_range", 0, 0, 0, 1, normal_campaigns.size(), normal_events);
+  expect_exact("drain_top_of_range", normal_campaigns.size());
+  print_measured("drain_top_of_range_normal");
   run_groupby();
 endtask

@@ -151,6 +151,7 @@ task automatic run_named_test(string name);
     "review_clear_count": test_review_clear_count();
     "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
+    "drain_top_of_range": test_drain_top_of_range();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
