@@ -128,6 +128,30 @@ Corner cases
        DRAIN_DONE while ``i_pipeline_busy`` is high, and a drain behind 1 to
        20 busy cycles that must close and flush the window whose records land
        as busy falls)
+   * - Drain written 0 to 1,200 cycles into the flush of window 0 while the
+       force-close of window 1 waits behind it and four window 3 events
+       wait in their lanes: the results and window-end records of windows 0
+       and 1, an empty window-end record for window 2, window 3's four
+       results and window-end record, then DRAIN_DONE with CUR_WINDOW 4,
+       STATUS 0x0D, one force-close and the counters against the model
+     - ``top:drain_pending_close``, ``unit:window_ctrl`` (a drain behind a
+       pending force-close whose records land in the next window but one)
+   * - Data in the next window only, with the output held through the
+       disable, the drain and 4,000 cycles of STATUS reads: DRAIN_DONE and
+       IDLE low, CUR_WINDOW 2 and nothing out while held, then window 0's
+       empty window-end record first and STATUS 0x0D once released
+     - ``top:drain_output_held``
+   * - STATUS read back to back from six read phases around the end of the
+       table clear after reset: 0xF0 before INIT_DONE and 0x05 from the
+       first read with it, never INIT_DONE with a clearing table or with
+       IDLE low
+     - ``top:status_after_clear``, ``unit:window_ctrl``
+   * - ORIGIN 2^48 - 9,007 and LATENESS 300: a watermark that skips to
+       window 4, events of windows 4 and 5, a disable and a drain that leave
+       boundaries past 2^48, then a run from idle at a low origin: no
+       assertion, every record exact, CUR_WINDOW 6 with its start
+     - ``top:drain_top_of_range``, ``unit:window_ctrl`` (boundaries held at
+       all ones and classification exact around them)
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``
@@ -300,6 +324,10 @@ reset.
 ``make ci`` runs ``make formal``, every task, four at a time.
 
 ``make mutants`` runs thirty deliberate one-line faults against their tests.
+The line of M04, a compare of the drain's last window in window control,
+left the design with the drain rule that judges the open windows at every
+step, so M04 left the table and M31, a new draw in control logic, took its
+place.
 
 Heavy-hitter engine proofs
 --------------------------
@@ -568,6 +596,23 @@ and takes its events from the records that pass.
        with two faults, counted per reason around heavy and light keys of
        both versions over two panes, with rejected watermarks that must not
        close a pane
+   * - ``hh:drain_pending_close``
+     - Events of panes 0 to 2 and of pane 4 on every lane, which force-close
+       pane 0 and then pane 2 behind the report of pane 1, with a disable and
+       drain at 18 delays within that report (output ready, just before its
+       end and with the output held), at ``P`` of 1 and 2: every report
+       exact, ``P+2`` drain reports, DRAIN_DONE with IDLE, CUR_PANE, two
+       force-closes and the other counters
+   * - ``hh:status_after_clear``
+     - STATUS read back to back over five resets, one per read phase, around
+       the end of the sketch clear: 0xF0 before INIT_DONE and 0x05 from the
+       first read with it
+   * - ``hh:drain_top_of_range``
+     - ORIGIN 2^48 - 9,007, pane length 1,000, LATENESS 300 and ``P`` of 2:
+       a watermark that skips to pane 4, events of panes 4 and 5 and a drain
+       through pane 6, then a run from idle at a normal origin and an enable
+       refused for overflow: no assertion, exact reports, the skip record,
+       CUR_PANE and REFUSE 4
    * - ``hh:random_soak``
      - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
        weights, origin, sources) over many panes, each mixing Zipf and
@@ -747,7 +792,9 @@ The model checks these fields:
 * DRAIN_DONE is clear from the enable until a drain, stays clear until
   every window that the drain closed has been released, is set at most
   100 cycles after the last flush under way at the drain has ended and
-  every record has settled, and stays set until the next enable or drain.
+  every record has settled, and stays set until the next enable or drain;
+* a read with DRAIN_DONE also shows IDLE and both parities open, with DATA
+  and FLUSHING clear.
 
 The tests ``du:watermarks`` and ``du:review_*`` also read STATUS throughout,
 in the background or back to back.
@@ -898,6 +945,24 @@ per line, with the cycle of the observation point in decimal:
        with export off and on: window 7 closes with a window-end record
        alone (no result or export record), then window 8 with its results,
        and the counter ends idle
+   * - ``du:drain_pending_close``
+     - Window 0 closed by a watermark and, 100 cycles into its walk, four
+       events of window 3 that force-close window 1 behind the walk and wait
+       in their lanes, with ENABLE cleared and DRAIN written 20, 4,000 and
+       8,000 cycles later: the window-end records of windows 0 to 3 in
+       order (window 2's alone), every result exact, one force-close, and
+       the counter idle with CUR_WINDOW 4 and STATUS reading INIT_DONE, IDLE
+       and DRAIN_DONE only
+   * - ``du:status_after_clear``
+     - STATUS read back to back over six resets, each one cycle later in
+       phase, so that the reads fall in every cycle within 16 of the end of
+       the register clear: 0xF0 before INIT_DONE and 0x05 from then on,
+       INIT_DONE never before 8,192 cycles and never falling
+   * - ``du:drain_top_of_range``
+     - ORIGIN 2^48 - 9,007, WINDOW_LEN 1,000, LATENESS 300: a watermark that
+       skips to window 4, events of windows 4 and 5, a disable and a drain,
+       then a run from idle at ORIGIN 0: no assertion, the skip record of
+       windows 0 to 3, exact windows 4 and 5, CUR_WINDOW 6 with its start
    * - ``du:review_release_stall``
      - The output takes the five results of window 0 and then holds TREADY
        low for 3,000 cycles with the window-end record waiting. Parity 0
