@@ -297,7 +297,9 @@ Bits      Field
 
 The number of results written is the smaller of ``K`` and bits 95:64. The
 number of panes covered saturates at 2^32 - 1, and pane indices are modulo
-2^32.
+2^32. A drain near the top of the time range can close panes that start at
+or past 2^48. Their start time, in bits 255:208 and in CUR_START, reads
+2^48 - 1.
 
 Registers
 ---------

@@ -528,9 +528,13 @@ Registers (``gtw_hh_regs``)
 The register block is the engine's AXI4-Lite slave, built as Gigha-TWA's
 with the engine's map. It also holds ``P``, the weight select, ``T`` and
 ``K``, checks their writes, and pulses ``o_threshold_lowered`` when a
-THRESHOLD write lowers ``T``. It repeats the drain request to window control
-while ``i_has_data`` is high after window control reports a drain done, and
-raises STATUS.DRAIN_DONE only when no slot holds data. An accepted enable
+THRESHOLD write lowers ``T``. STATUS.DRAIN_DONE rises only when window
+control reports a drain done and no slot holds data. Both live bits that the
+engine gives window control are "some slot holds data", so window control's
+drain steps already close panes until no slot holds data, and its drain done
+comes with ``i_has_data`` low. The block still repeats the drain request if
+``i_has_data`` is high at a drain done, which keeps the engine's drain rule
+independent of how window control judges the live bits. An accepted enable
 ends the repetition.
 
 Distinct-user counter
