@@ -686,6 +686,10 @@ old word. The ports are steered by who is asking (an update in S0 or S3 of
 that parity, or a walk request of that parity), which ownership makes
 exclusive. Ownership is not decoded on the address and data nets, because
 they fan out to every macro row of the RAM and the decode cost about 300 ps.
+The read-address select is the crossbar valid with the update's parity, so
+the S1 registers load in every cycle without an enable, and the stage valid
+marks the update. An enable on them would load the valid with one more pin
+per bit, which put this select on the worst endpoint of the netlist.
 Assertions check that no update addresses an owned parity, that the walk
 addresses only an owned parity, and that every clear follows a read of the
 same word.

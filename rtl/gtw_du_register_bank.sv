@@ -171,15 +171,15 @@ module gtw_du_register_bank
     end
   end
 
+  // Load stage 1 in every cycle. An enable would load the crossbar valid, which also selects the
+  // RAM read address, with one more pin per bit.
   always_ff @(posedge i_clk) begin
-    if (i_upd_valid) begin
-      s1_location_r <= s0_location;
-      s1_position_r <= position_of(i_upd_tag.key);
-      s1_rank_r <= i_upd_tag.key[DU_REG_W-1:0];
-      s1_events_r <= count_events(i_upd_mask, i_upd_counts);
-      s1_forward_log_r <= s1_forward_log_nxt;
-      s1_forward_s3_r <= s1_forward_s3_nxt;
-    end
+    s1_location_r <= s0_location;
+    s1_position_r <= position_of(i_upd_tag.key);
+    s1_rank_r <= i_upd_tag.key[DU_REG_W-1:0];
+    s1_events_r <= count_events(i_upd_mask, i_upd_counts);
+    s1_forward_log_r <= s1_forward_log_nxt;
+    s1_forward_s3_r <= s1_forward_s3_nxt;
   end
 
   // Merge the missed writes, newer last. Every write carries the whole word with all earlier
