@@ -597,12 +597,13 @@ and takes its events from the records that pass.
        both versions over two panes, with rejected watermarks that must not
        close a pane
    * - ``hh:drain_pending_close``
-     - Events of panes 0 to 2 and of pane 4 on every lane, which force-close
-       pane 0 and then pane 2 behind the report of pane 1, with a disable and
-       drain at 18 delays within that report (output ready, just before its
-       end and with the output held), at ``P`` of 1 and 2: every report
-       exact, ``P+2`` drain reports, DRAIN_DONE with IDLE, CUR_PANE, two
-       force-closes and the other counters
+     - Events of panes 0 to 2, pane 0 closed by a watermark, and an event of
+       pane 4 on every lane, which force-closes pane 2 behind the report of
+       pane 1, with a disable and drain at 18 delays within that report
+       (output ready, just before its end and with the output held), at
+       ``P`` of 1 and 2: every report exact, ``P+2`` drain reports,
+       DRAIN_DONE with IDLE, CUR_PANE, one force-close and the other
+       counters
    * - ``hh:status_after_clear``
      - STATUS read back to back over five resets, one per read phase, around
        the end of the sketch clear: 0xF0 before INIT_DONE and 0x05 from the

@@ -46,11 +46,14 @@ task automatic corner_drain_round(int unsigned panes, longint unsigned delay, bi
   start_run(cfg);
   model.check_drain_count = 1;
 
-  // Fill panes 0, 1 and 2, which force-closes pane 0, and close pane 0
-  for (int unsigned index = 0; index < 4; index++)
+  // Fill panes 0 and 1, close pane 0, then fill pane 2. Pane 2's events come after the close, because an
+  // event of pane 2 would force-close pane 0 and make its events on other lanes late.
+  for (int unsigned index = 0; index < 3; index++)
     push_key(script, keys[index], counts[index], cfg.start_of(key_panes[index]), cfg.window_len);
   send_script(script);
   close_pane(cfg, 0, 0, 1);
+  push_key(script, keys[3], counts[3], cfg.start_of(key_panes[3]), cfg.window_len);
+  send_script(script);
 
   // Close pane 1 by watermark
   repeat (CLOSE_LATENCY + 16) @(negedge clk);
@@ -100,8 +103,7 @@ task automatic corner_drain_round(int unsigned panes, longint unsigned delay, bi
   corner_expect_reports(cfg, keys, key_panes, counts, 0, last_pane, $sformatf("P %0d, delay %0d", panes, delay));
   for (longint pane = 0; pane <= last_pane; pane++) expect_report(pane, -1, 0, 4, "drain behind a force-close");
   expect_counter(HH_CNT_PANES_CLOSED, last_pane + 1);
-  // Pane 2's fill events force-close pane 0, and pane 4's events force-close pane 2
-  expect_counter(HH_CNT_FORCE_CLOSES, 2);
+  expect_counter(HH_CNT_FORCE_CLOSES, 1);
   expect_counter(HH_CNT_SKIP_AHEADS, 0);
   expect_counter(HH_CNT_EVENTS_LATE, 0);
   expect_counter(HH_CNT_EVENTS_EARLY, 0);
