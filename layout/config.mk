@@ -42,8 +42,5 @@ export PLACE_DENSITY = 0.50
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_reset.tcl
 
-# Route again while the first detailed routing leaves violations next to the macro rows
-export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/route_again.tcl
-
 # Check routing and slack at both corners after the final extraction
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
