@@ -25,13 +25,16 @@ Missed targets and weaknesses
   machine. With other jobs keeping the load average near 45 on eight cores,
   it ran past the 900 s limit of ``make formal`` among four tasks at a time,
   and passed in 817 s when run alone.
-- The reduced-size layout synthesizes to 113,855 cells, above the 40,000 at
+- The reduced-size layout synthesizes to 113,410 cells, above the 40,000 at
   which a block is laid out unit by unit, because only the tables, ring and
   source table shrink with the parameters. It routes and meets timing whole
   (``make pnr``), but with little room: with the cells placed at a density
   of 0.60, the hold buffers on the input ports asked for up to 150% of the
   routing capacity near the middle of a pin edge, and global routing
-  stopped. At a density of 0.50 it routes with no violation.
+  stopped. At a density of 0.50 detailed routing left five end-of-line
+  violations on M5 over the macro rows, also after a second call. With half
+  of the M5 capacity over the macros taken away in global routing, it routes
+  with no violation.
 - An earlier direct equivalence proof of the RTL against a routed netlist of
   an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
   258 frames. It was not reproduced: the direct proof passes at the old and
@@ -93,6 +96,12 @@ Distinct-user counter
   ``windows`` task proves that a skip is handed over with nothing of either
   parity inside. A release at the top level is likewise covered only on the
   bank (``du_ownership:cover``).
+- The equivalence proof of mutant D17 (an estimator stage tag reset to one)
+  is the slowest of the counter's mutant proofs. With two layouts running
+  beside ``make ci`` on eight cores it ran past the 600 s limit of the
+  mutant runner and was reported as a survivor. It was proved within the
+  limit in a run of ``make mutants`` beside ``make coverage`` and one
+  layout.
 - ``du_conservation:total`` is the slowest proof of the counter, about 200
   to 320 s of wall time with four tasks at a time, inside the 900 s limit of
   ``make formal``.

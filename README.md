@@ -8,16 +8,17 @@ AXI4-Stream output. Windows close on a watermark rule. Software sees the block
 through AXI4-Lite registers. The design is SystemVerilog for one 333 MHz clock
 on ASAP7.
 
-This is release 1.2. It adds the distinct-user counter, a third top level
-beside Gigha-TWA and the heavy-hitter engine (see
-[Distinct-user counter](#distinct-user-counter)). Each companion block
+This is release 1.2.1. It keeps the three blocks of release 1.2, Gigha-TWA,
+the heavy-hitter engine and the distinct-user counter (see
+[Distinct-user counter](#distinct-user-counter)), and mends the drain, the
+status after reset and the window boundaries near the top of the time range
+in the window control that all three share (see
+[Changes in release 1.2.1](#changes-in-release-121)). Each companion block
 reuses Gigha-TWA's ingest, queue, crossbar, watermark and window units and
 works without the others. The time-decayed duplicate-click filter, an
 in-line companion block that passes both ingest streams on with duplicate
 clicks removed or marked, is not built in this release and is listed among
-the known issues. Gigha-TWA and the engine keep their size and
-behaviour, apart from the changes listed under
-[Changes in release 1.2](#changes-in-release-12).
+the known issues.
 
 ```
  port 0 ──► lane 0 ─┐                         ┌─► bank 0 ─┐
@@ -233,16 +234,16 @@ step. Known issues are listed in `doc/known_issues.rst`.
 
 ## Results
 
-Figures from the runs of the named make targets on release 1.2.
+Figures from the runs of the named make targets on release 1.2.1.
 
 ### Gigha-TWA
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 39,300 | `make synth` |
+| Flops, full size | at most 45,000 | 39,236 | `make synth` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,915,200 (600 macros of 128 x 64) | `make synth` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +347.8 ps | `make synth` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +87.2 ps | `make synth` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +342.1 ps | `make synth` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +88.1 ps | `make synth` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 and 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`top:line_rate_zipf`) |
@@ -256,9 +257,9 @@ Figures from the runs of the named make targets on release 1.2.
 | Line and branch coverage of the RTL | at least 90% | 99.6% and 99.0% | `make coverage` |
 | Cover points of the test plan hit | 17 | 17 | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.149 ns, +1.296 ns | `make pnr` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.059 ns, +0.023 ns | `make pnr` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 186,360, 0 | `make pnr` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.141 ns, +1.197 ns | `make pnr` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.063 ns, +0.023 ns | `make pnr` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 185,297, 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist, top-level data test from X | pass | pass | `make pnr` |
 
@@ -272,7 +273,7 @@ queue depth 8 and a flush FIFO of 32. Only counts and depths shrink: two
 banks of four buckets, four sources, a watermark FIFO of 4 and a ring of 4 x
 32 entries. Four buckets of 1,152 bits are the smallest tables above the
 4,096-bit limit under which arrays stay in flops, so the tables and the ring
-are still built from macros. The block synthesizes to 113,855 cells and 156
+are still built from macros. The block synthesizes to 113,410 cells and 156
 macros.
 
 The full-size block is not laid out, so `make synth` builds for 89% of the
@@ -283,10 +284,10 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 37,582 | `make synth-hh` |
+| Flops, full size | at most 45,000 | 37,518 | `make synth-hh` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 2,097,152 (256 macros of 128 x 64) | `make synth-hh` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +302.2 ps | `make synth-hh` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +58.7 ps | `make synth-hh` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +304.8 ps | `make synth-hh` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +99.1 ps | `make synth-hh` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 7 and 7 | `make test` (`hh:line_rate_uniform`, `hh:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events at `P` of 1, 3 and 6 | 0 | 0 at each `P` | `make test` (`hh:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events at `P` of 1, 3 and 6 | at most 1% of the cycles in which a port offered a beat | 0 at each `P` | `make test` (`hh:line_rate_zipf`) |
@@ -300,9 +301,9 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 | Line and branch coverage of the RTL | at least 90% | 100.0% and 99.9% | `make coverage` |
 | Cover points of the test plan hit | 16 | 16 | `make coverage` |
 | Mutants | 30 killed, or proved equivalent, or at most 2 waived | 27 killed, 1 proved equivalent, 2 waived (reset values that no output shows) | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.263 ns, +1.255 ns | `make pnr-hh` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.061 ns, +0.012 ns | `make pnr-hh` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 112,624, 0 | `make pnr-hh` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.261 ns, +1.298 ns | `make pnr-hh` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.062 ns, +0.007 ns | `make pnr-hh` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 113,000, 0 | `make pnr-hh` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-hh` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-hh` |
 
@@ -314,7 +315,7 @@ keeps every datapath width, four rows, eight slots, both ports and four
 lanes, and shrinks only counts and depths: two banks of 32 cells per row, 8
 candidates per bank, four sources, a watermark FIFO of 4 and a largest `K`
 of 32. Its sketch rows are still built from macros. The engine synthesizes
-to 86,416 cells and 32 macros.
+to 86,367 cells and 32 macros.
 
 The overestimate is the reported estimate less the true count over the
 window, from `dv/scripts/hh_groupby.py`. The count-min figure beside it is
@@ -325,27 +326,27 @@ over the window.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 25,641 | `make synth-du` |
+| Flops, full size | at most 45,000 | 25,577 | `make synth-du` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,194,304 (512 macros of 128 x 64; 3,145,728 bits of 48-bit words) | `make synth-du` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +366.6 ps | `make synth-du` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | -95.3 ps | `make synth-du` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +348.8 ps | `make synth-du` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +34.1 ps | `make synth-du` |
 | Peak queue occupancy, uniform keys and Zipf campaigns and users | derived depth 8 | 5 and 5 | `make test` (`du:line_rate_uniform`, `du:line_rate_zipf`) |
 | Back-pressure cycles, uniform campaigns and users, 200K events, export off and on | 0 | 0 and 0 | `make test` (`du:line_rate_uniform`) |
 | Back-pressure cycles, Zipf campaigns, 200K events | 0 | 0 | `make test` (`du:line_rate_zipf`) |
 | Back-pressure cycles, Zipf campaigns and users, 200K events, export on | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`du:line_rate_zipf`) |
-| Estimates of the RTL against the true distinct counts, mean and RMS relative error | reported | {du_err} | `make test` ({du_err_tests}) |
-| Every estimate equal to the model's from the record's own `V` and `Z` | all | all ({du_exact} results of the line-rate tests exact) | `make test` |
+| Estimates of the RTL against the true distinct counts, mean and RMS relative error | reported | +0.46% and 4.68% (uniform, export off), +0.44% and 4.65% (uniform, export on), -0.65% and 4.21% (Zipf campaigns), -0.41% and 3.86% (Zipf users), +0.07% and 5.70% (few campaigns) | `make test` (`du:line_rate_uniform`, `du:line_rate_zipf`, `du:line_rate_few_campaigns`) |
+| Every estimate equal to the model's from the record's own `V` and `Z` | all | all (36,765 of 36,765 results of the line-rate tests exact) | `make test` (`du:line_rate_uniform`, `du:line_rate_zipf`, `du:line_rate_few_campaigns`) |
 | Estimator with the specified hash, RMS and mean relative error at n of 10 to 1,000,000, 100 sketches each, random and sequential user IDs | RMS at most 0.078 (1.2 x 1.04/sqrt(256)), mean within 3% | RMS 0.044 to 0.068, mean within 1.9% | `make du-accuracy` |
 | Spread of records served, storm | at most 4 | 4 | `make test` (`du:storm`) |
 | Longest head wait, storm | at most 8 cycles | 6 | `make test` (`du:storm`) |
 | Flush with data, output always ready, full ingest load, export off and on | at most 8,320 cycles | 8,232 and 8,232 | `make test` (`du:flush_duration`) |
 | Flush of a window without data | under 32 cycles | 7 | `make test` (`du:flush_duration`) |
-| Line and branch coverage of the counter's own RTL | at least 90% | {cov_d} | `make coverage` |
-| Cover points of the test plan hit | {cp_d} | {cp_d} | `make coverage` |
-| Mutants | 30 killed, or proved equivalent, or at most 2 waived | {mut_d} | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.162 ns, +1.257 ns | `make pnr-du` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.052 ns, +0.020 ns | `make pnr-du` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 111,870, 0 | `make pnr-du` |
+| Line and branch coverage of the counter's own RTL | at least 90% | 100.0% and 99.8% | `make coverage` |
+| Cover points of the test plan hit | 22 | 22 | `make coverage` |
+| Mutants | 30 killed, or proved equivalent, or at most 2 waived | 27 killed, 3 proved equivalent (reset values of pipeline tags) | `make mutants` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.229 ns, +1.352 ns | `make pnr-du` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.058 ns, +0.020 ns | `make pnr-du` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 109,236, 0 | `make pnr-du` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-du` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-du` |
 
@@ -357,10 +358,7 @@ keeps every datapath width, 256 registers per sketch, eight registers per
 word, four banks, both ports and four lanes, queue depth 8 and watermark
 FIFOs of 12, and shrinks only counts: 32 campaigns and four sources. Each
 bank RAM is 256 words of 48 bits, so it is still built from macros. The
-counter synthesizes to 90,646 cells and 16 macros.
-
-The worst netlist endpoint of `make synth-du` is the read address of a
-full-size bank RAM, which fans out to all 64 macro rows before buffering.
+counter synthesizes to 90,128 cells and 16 macros.
 
 ### Formal proofs
 
@@ -368,37 +366,37 @@ full-size bank RAM, which fans out to all 64 macro rows before buffering.
 |---|---|---|---|
 | Proof and cover tasks of the three blocks | all pass | 54 of 54 (22 of Gigha-TWA, 13 of the engine, 19 of the counter), 444 s on 8 cores beside the mutants and coverage steps | `make formal` |
 
-## Changes in release 1.2
+## Changes in release 1.2.1
 
-- The distinct-user counter is new, with its specification, design reviews,
-  tests, NumPy checker, accuracy sweep, proofs, coverage, mutant table,
-  synthesis and reduced-size layout.
-- Record version 2, for the whole family: bytes 20-21 hold a campaign
-  number, bytes 22-23 are reserved and bytes 24-31 hold a 64-bit user ID.
-  Every block accepts versions 1 and 2. Gigha-TWA and the engine ignore the
-  new fields, and their VERSION registers read 0x00010001. The lane
-  classifier checks the reserved bytes of each version, and gains an
-  exclusion input and a bank taken from the key, which only the counter
-  uses. `top:version_mix`, `top:version_reject`, `hh:version_mix` and
-  `hh:version_reject` test them.
-- Window control keeps ingest closed in the cycle in which an enable is
-  accepted, so Gigha-TWA's TREADY no longer rises for one cycle before the
-  boundary reload. The engine's own gate for that cycle is gone.
-  `top:enable_stream` holds TVALID high across enables from idle and after a
-  drain.
-- A drain now waits until no record accepted before the disable is left
-  inside the block before it judges the open windows. The counter's design
-  review found that a drain written while records of an empty current window
-  were still in its user hash would set DRAIN_DONE and let them land
-  afterwards (DD2). In Gigha-TWA and the engine the register port's write
-  latency kept the drain behind such records, so `top:drain_in_flight`
-  passes with and without the change, while `unit:window_ctrl` checks the
-  rule directly.
-- `make test` runs its simulations in parallel, and `make ci` runs the
-  mutants, coverage and formal steps side by side.
-- With these changes `make synth` gives the same 39,300 flops and 600
-  macros, +347.8 ps by the estimate (was +346.3 ps) and +87.2 ps at the
-  worst netlist endpoint (was +14.8 ps). `make synth-hh` gives the same
-  37,582 flops, 256 macros and +302.2 ps, and +58.7 ps at the worst
-  endpoint (was +89.4 ps). Both layouts were run again; their rows above
-  are this release's.
+- A drain judges the open windows again before every close, so events that
+  a pending force-close lets into a table after the drain request are
+  closed and written too. Before, such events stayed in their table and
+  DRAIN_DONE rose with IDLE low. `top:drain_pending_close`,
+  `du:drain_pending_close` and `hh:drain_pending_close` sweep a drain over
+  the flush in front of such a close. The engine already repeated its drain
+  while a slot held data, so its test passed before the change as well.
+- STATUS.INIT_DONE comes from window control and rises in the cycle in
+  which both tables open, together with IDLE, so no read shows INIT_DONE
+  with a clearing table or with IDLE low. `top:status_after_clear`,
+  `hh:status_after_clear` and `du:status_after_clear` read STATUS in every
+  cycle around the end of the clear.
+- Window boundaries, close thresholds and the sums added ahead for a close
+  saturate at 2^48 - 1. A drain near the top of the time range can leave
+  boundaries past 2^48, which used to wrap and stop the simulation on a
+  window-control assertion. `top:drain_top_of_range`,
+  `hh:drain_top_of_range` and `du:drain_top_of_range` test it.
+- The counter's register bank loads its stage 1 registers in every cycle,
+  which takes their enables off the crossbar valid that selects the RAM read
+  address. Its worst netlist endpoint before buffering had fallen to
+  -173.4 ps with the window-control change.
+- The specifications state the ingest TREADY cycles around an enable and a
+  disable, the beats a port still takes after a lane stops, the watermark
+  rate, the tick rule while disabled, same-source watermarks on several
+  lanes, the saturation of the windows covered, bits outside register
+  fields, and the order of enable refusals.
+- Global routing of Gigha-TWA's reduced-size layout takes half of the M5
+  capacity over the macros. With the netlist of this release, detailed
+  routing otherwise left five end-of-line violations on M5 over the macro
+  rows, which a second detailed routing call did not clear.
+- Every synthesis and layout figure above was measured again on this
+  release.
