@@ -27,9 +27,11 @@ DU_LINT_WAIVERS := rtl/gtw_du_lint.vlt
 # The counter, like the engine, uses part of the shared package and leaves shared outputs open.
 DU_SLANG_WAIVERS := $(HH_SLANG_WAIVERS)
 
-# Steps of make ci: the quick ones in order, then the long ones side by side, each with its own log
-CI_STEPS := lint elab test
-CI_LONG_STEPS := mutants coverage formal
+# Steps of make ci: the first ones in order, then the long ones side by side, each with its own log.
+# The mutants run before the others, because their equivalence proofs have a wall-clock limit that
+# the coverage and formal steps beside them can push a proof past.
+CI_STEPS := lint elab test mutants
+CI_LONG_STEPS := coverage formal
 
 .PHONY: all ci lint elab test mutants formal coverage synth synth-hh synth-du du-accuracy pnr pnr-hh pnr-du \
   clean print-tools
