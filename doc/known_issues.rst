@@ -97,11 +97,10 @@ Distinct-user counter
   parity inside. A release at the top level is likewise covered only on the
   bank (``du_ownership:cover``).
 - The equivalence proof of mutant D17 (an estimator stage tag reset to one)
-  is the slowest of the counter's mutant proofs. With two layouts running
-  beside ``make ci`` on eight cores it ran past the 600 s limit of the
-  mutant runner and was reported as a survivor. It was proved within the
-  limit in a run of ``make mutants`` beside ``make coverage`` and one
-  layout.
+  is the slowest of the counter's mutant proofs. With the coverage and formal
+  steps running beside it on eight cores it ran past the 600 s limit of the
+  mutant runner and was reported as a survivor, so ``make ci`` runs the
+  mutants before those steps.
 - ``du_conservation:total`` is the slowest proof of the counter, about 200
   to 320 s of wall time with four tasks at a time, inside the 900 s limit of
   ``make formal``.
