@@ -195,10 +195,10 @@ The change to the counter bank's table storage (one RAM word per bucket
 written one way at a time, no stored valid bit, and a count stage that adds
 a registered base and increment) was reviewed before its RTL from the
 requirements and the changed Counter bank and Flush scanner sections of the
-microarchitecture. The reviewer modelled the pipeline cycle by cycle and
-compared it with a sequential d-left model over every update spacing from 1
-to 6 and random runs with saturation and spills, with no mismatch, and
-recomputed the SRAM budget (600 macros, 4,915,200 bits, within 5.1 Mbit
+microarchitecture. The pipeline was modelled cycle by cycle and
+compared with a sequential d-left model over every update spacing from 1
+to 6 and random runs with saturation and spills, with no mismatch. The
+SRAM budget was recomputed (600 macros, 4,915,200 bits, within 5.1 Mbit
 only because the valid bit is gone).
 
 .. list-table::
@@ -425,8 +425,8 @@ of record layouts) was reviewed again from the requirements, the plan,
 Gigha-TWA's interface specification and that text, while its units were
 being written. The first unit, the user hash, was merged before the review
 ended, and none of the findings touched it. The other units, the top-level
-tests and the proofs were merged after the findings were applied. The second reviewer recomputed the constants, the field widths, the
-flush and window-length budgets and the SRAM bits, and found them sound.
+tests and the proofs were merged after the findings were applied. In the second review the constants, the field widths, the
+flush and window-length budgets and the SRAM bits were recomputed and found sound.
 The heavy-hitter engine's specification and the derivation of Gigha-TWA's
 close latency were not part of that review. Test names with the ``du:``
 prefix are the counter's top-level tests.
