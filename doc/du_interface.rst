@@ -81,8 +81,10 @@ Input records and checks
 ------------------------
 
 Input records, TKEEP rules and the shared checks are those of the Gigha-TWA
-interface specification, section Input records. The counter uses these
-fields:
+interface specification, section Input records. TREADY follows section
+Ingest flow control, with "table" and "flush" read as in section Windows
+below and with the extra beats of a port given after the table of checks.
+The counter uses these fields:
 
 =============  =======  ========  ==========================================================
 Field          Bytes    Bits      Use

@@ -86,8 +86,8 @@ length)``, where ``origin`` and ``length`` are the ``ORIGIN`` and
 ``PANE_LEN`` registers. A pane of this engine is a window of Gigha-TWA:
 classification, the close rule, force-close, pending closes, close latency,
 skip-ahead and the handling of a close that arrives while a report runs
-follow the Gigha-TWA interface specification, section Windows, with
-"window" read as "pane" and "flush" read as "report". The engine keeps the
+follow the Gigha-TWA interface specification, sections Windows and
+Watermarks, with "window" read as "pane" and "flush" read as "report". The engine keeps the
 current pane ``c`` and the next pane ``c+1`` open.
 
 These rules differ:
@@ -249,12 +249,13 @@ Drain
 Writing ``CTRL.DRAIN`` while the engine is disabled first waits until no
 record accepted before the disable is left inside the engine. It then closes
 panes ``c``, ``c+1``, ``c+2`` and so on, one at a time, each with its report,
-where ``c`` is the current pane at the request. A pane is closed only while some slot
-of some cell holds data, judged after the report before it has finished.
-Reports of empty panes are needed too, because each clears an old slot.
-A drain therefore writes at most ``P+1`` reports, and none when no slot
-holds data. When no slot holds data, ``STATUS.DRAIN_DONE`` rises and the
-engine is idle. An enable accepted while a drain runs (a resume, because
+where ``c`` is the current pane once a close pending at the request has been
+taken. A pane is closed only while some slot of some cell holds data, judged
+after the report before it has finished. Reports of empty panes are needed
+too, because each clears an old slot. A drain therefore writes at most
+``P+1`` reports, and none when no slot holds data. The report of a close
+pending at the request is not one of them. When no slot holds data,
+``STATUS.DRAIN_DONE`` rises and the engine is idle. An enable accepted while a drain runs (a resume, because
 the engine is not idle) ends the drain after the report in progress, and
 DRAIN_DONE stays low.
 
@@ -474,7 +475,8 @@ Requests that meet
 * A record arriving in the cycle of a close, a force-close with a watermark
   close, and watermarks of one source on several lanes in one cycle: as in
   Gigha-TWA.
-* A drain request while a close is pending: the drain waits for it.
+* A drain request while a close is pending: the drain waits for it and its
+  report, and then closes panes from the pane that is current after it.
 
 Fairness
 --------

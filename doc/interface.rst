@@ -460,7 +460,7 @@ CTRL
 Bit    Name           Access  Description
 =====  =============  ======  ===============================================================
 0      ENABLE         RW      1 enables ingest and window processing
-1      DRAIN          W1      closes and flushes the open windows that hold data; reads 0
+1      DRAIN          W1      closes and flushes windows until none holds data; reads 0
 2      CLEAR_COUNT    W1      clears every counter; reads 0
 3      CLEAR_PEAK     W1      clears every QUEUE_PEAK byte; reads 0
 =====  =============  ======  ===============================================================

@@ -601,7 +601,8 @@ and takes its events from the records that pass.
        pane 4 on every lane, which force-closes pane 2 behind the report of
        pane 1, with a disable and drain at 18 delays within that report
        (output ready, just before its end and with the output held), at
-       ``P`` of 1 and 2: every report exact, ``P+2`` drain reports,
+       ``P`` of 1 and 2: every report exact, ``P+2`` reports from pane 2 on
+       (the force-close and ``P+1`` of the drain),
        DRAIN_DONE with IDLE, CUR_PANE, one force-close and the other
        counters
    * - ``hh:status_after_clear``

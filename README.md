@@ -264,7 +264,9 @@ Figures from the runs of the named make targets on release 1.2.1.
 | Synthesized netlist, top-level data test from X | pass | pass | `make pnr` |
 
 The line-rate tests send watermarks from 64 sources in the same beats as the
-events, one from each source per 1,024 cycles.
+events, one from each source per 1,024 cycles. All 64 fall due in the same
+cycle, so each lane sends its 16 in its next 16 records in place of events,
+a burst above one watermark per cycle that the watermark FIFOs absorb.
 
 `make pnr` lays out a reduced size (`layout/gtw_layout_top.sv`) that keeps
 every full-size width and way count: both ports and all four lanes, eight-way
@@ -308,7 +310,9 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-hh` |
 
 The line-rate tests send watermarks from 64 sources in the same beats as the
-events, one from each source per 512 cycles.
+events, one from each source per 512 cycles. All 64 fall due in the same
+cycle, so each lane sends its 16 in its next 16 records in place of events,
+a burst above one watermark per cycle that the watermark FIFOs absorb.
 
 `make pnr-hh` lays out a reduced size (`layout/gtw_hh_layout_top.sv`) that
 keeps every datapath width, four rows, eight slots, both ports and four
@@ -351,7 +355,9 @@ over the window.
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-du` |
 
 The line-rate tests send watermarks from 64 sources in the same beats as the
-events, one from each source per 512 cycles.
+events, one from each source per 512 cycles. All 64 fall due in the same
+cycle, so each lane sends its 16 in its next 16 records in place of events,
+a burst above one watermark per cycle that the watermark FIFOs absorb.
 
 `make pnr-du` lays out a reduced size (`layout/gtw_du_layout_top.sv`) that
 keeps every datapath width, 256 registers per sketch, eight registers per
