@@ -87,8 +87,8 @@ length)``, where ``origin`` and ``length`` are the ``ORIGIN`` and
 classification, the close rule, force-close, pending closes, close latency,
 skip-ahead and the handling of a close that arrives while a report runs
 follow the Gigha-TWA interface specification, sections Windows and
-Watermarks, with "window" read as "pane" and "flush" read as "report". The engine keeps the
-current pane ``c`` and the next pane ``c+1`` open.
+Watermarks, with "window" read as "pane" and "flush" read as "report". The
+engine keeps the current pane ``c`` and the next pane ``c+1`` open.
 
 These rules differ:
 
