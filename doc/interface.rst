@@ -480,8 +480,10 @@ effective watermark is zero. The ingest ports become ready within 8 cycles
 of BVALID of the enable. When the block is not idle, an accepted enable
 resumes with the kept windows and watermarks.
 
-Writing ENABLE from 1 to 0 stops ingest at a beat boundary and keeps the open
-windows. A pending close and a running flush still complete.
+Writing ENABLE from 1 to 0 stops ingest at a beat boundary. The records
+already accepted, watermarks included, are still processed, and the
+watermark rules and the idle timeout keep running, so windows can still
+close and skip ahead. A pending close and a running flush still complete.
 
 A write with DRAIN set is refused with SLVERR when the block is enabled or the
 same write sets ENABLE. Otherwise the block first waits until no record
