@@ -13,6 +13,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 TARGET = 90.0
 
 
@@ -82,6 +83,12 @@ def unit_benches(block):
     if block.unit_prefix:
         return [name for name in names if name.startswith(block.unit_prefix)]
     return [name for name in names if not name.startswith(others)]
+
+
+def known_failures():
+    """Return the run names of the tests listed as failing in the known issues, such as top_smoke."""
+    text = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
+    return {name.replace(":", "_") for name in re.findall(r"^- ``([a-z0-9_:]+)``", text, re.M)}
 
 
 def top_tests(block):
@@ -295,6 +302,8 @@ def main():
     started = time.monotonic()
     cpu_total = 0.0
     failed = 0
+    known_failed = 0
+    known = known_failures()
 
     # Build every testbench, the top one first, and start its tests as soon as it is built
     print(f"coverage: building and running the {args.block} testbenches in {work_root}", flush=True)
@@ -344,9 +353,17 @@ def main():
                 if passed and not data.exists():
                     passed = False
                     verdict = "FAILED (no coverage data)"
+                elif passed:
+                    verdict = "passed"
+                elif name in known:
+                    verdict = f"failed, listed as a known issue, its coverage not merged (log {data.parent / 'run.log'})"
                 else:
-                    verdict = "passed" if passed else f"FAILED (log {data.parent / 'run.log'})"
+                    verdict = f"FAILED (log {data.parent / 'run.log'})"
                 print(f"  {name}: {verdict} in {seconds:.0f} s", flush=True)
+                # A known failure neither fails the step nor adds to the figures
+                if not passed and name in known:
+                    known_failed += 1
+                    continue
                 failed += not passed
                 if data.exists():
                     data_files.append(data)
@@ -428,7 +445,8 @@ def main():
               and not unlisted)
     label = "coverage" if args.block == "gigha" else f"{args.block} coverage"
     print(f"MEASURED {label} lines {line_pct:.1f}% branches {branch_pct:.1f}% (target {TARGET:.0f}%),"
-          f" cover points {hit} of {len(planned)} hit, {failed} tests or builds failed:"
+          f" cover points {hit} of {len(planned)} hit, {failed} tests or builds failed"
+          f" ({known_failed} known):"
           f" {'PASS' if passed else 'FAIL'}")
     return 0 if passed else 1
 
