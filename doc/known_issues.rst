@@ -124,4 +124,12 @@ Features not built
 Failing tests
 -------------
 
-None at present.
+- ``top:drain_corrections_held`` STATUS.IDLE, and after a drain
+  DRAIN_DONE, read set while late, early or spill corrections still wait in
+  the correction ring or on their way to the output, because the ring's busy
+  signal covers only its staging buffers. With the output held, you can
+  then read an idle block whose conservation sums do not hold yet, and an
+  enable from idle starts a new run ahead of the old run's corrections.
+- ``top:drain_random`` fails in its rounds that drain with corrections
+  waiting behind a slow output (round 14 of 60 at its seed), for the reason
+  above. Its other rounds pass.

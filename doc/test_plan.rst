@@ -152,6 +152,22 @@ Corner cases
        assertion, every record exact, CUR_WINDOW 6 with its start
      - ``top:drain_top_of_range``, ``unit:window_ctrl`` (boundaries held at
        all ones and classification exact around them)
+   * - Forty late events with the output held, then a disable, a drain and
+       4,000 cycles of STATUS reads: IDLE and DRAIN_DONE low while the
+       corrections wait, then DRAIN_DONE with IDLE, CUR_WINDOW 0 and every
+       late event corrected once the output is released (a known issue)
+     - ``top:drain_corrections_held``
+   * - Sixty rounds from idle, each with a random window length, lateness,
+       origin and one to four sources, random events of the late, current,
+       next and future windows, closing, partial, regressed and skipping
+       watermarks and output back-pressure, then a disable and a drain when
+       quiet, with beats in flight, during a flush, behind a pending
+       force-close, with beats held in lanes, during a skip or with
+       corrections waiting: every event once in its window, conservation
+       at the first idle read, nothing but the output stage after it,
+       STATUS 0x0D, CUR_WINDOW by the drain rule, and a run after the last
+       drain (a known issue in the rounds with corrections waiting)
+     - ``top:drain_random``
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``

@@ -805,6 +805,10 @@ package gtw_tb_pkg;
     longint unsigned out_spilled_keys;
     bit saturated;
 
+    // Set by a test whose events can wait in a lane behind a held event without stopping the port. Such an event is
+    // classified when it leaves the lane, so a late correction is not judged against the close latency.
+    bit lane_waits = 0;
+
     function new();
       cfg = new();
     endfunction
@@ -1392,7 +1396,7 @@ package gtw_tb_pkg;
         if (window + 1 > cur_hi)
           tb_error($sformatf("cycle %0d: late correction for window %0d, which the close rule had not let close",
                              cycle, window));
-        else if (window + 1 > 0 && hi_time[window + 1] > events[index].cycle + CLOSE_LATENCY &&
+        else if (!lane_waits && window + 1 > 0 && hi_time[window + 1] > events[index].cycle + CLOSE_LATENCY &&
                  !stalled_between(events[index].port, events[index].cycle, events[index].cycle + CLOSE_LATENCY))
           tb_error($sformatf("event of ad %0d accepted at cycle %0d left late, but window %0d could not close before cycle %0d",
                              record.ad, events[index].cycle, window, hi_time[window + 1]));

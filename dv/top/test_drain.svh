@@ -589,3 +589,67 @@ task automatic test_drain_output_held();
   void'(drain_steps::window_end_lead(1, done_cycle, done_beats, "output held"));
   run_groupby();
 endtask
+
+// Late corrections held in the block by the output across a drain
+localparam int unsigned HELD_LATE_EVENTS = 40;
+
+task automatic test_drain_corrections_held();
+  gtw_config cfg = new();
+  gtw_script_traffic script = new();
+  bit [31:0] keys[$];
+  bit [31:0] status;
+  counters_t counter;
+  longint unsigned start;
+  longint window;
+  int unsigned reads = 0;
+  deadline = cycle + 300_000;
+  cfg.origin = 50_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'h1;
+  wait_init();
+  start_run(cfg);
+
+  // Hold the output, send late events only, then disable and drain
+  $display("drain_corrections_held: %0d late events with the output held", HELD_LATE_EVENTS);
+  sink_probability = 0.0;
+  make_keys(8, keys);
+  push_events(script, HELD_LATE_EVENTS, cfg.origin - cfg.window_len, cfg.window_len, keys);
+  run_traffic(script, 5_000);
+  repeat (100) @(negedge clk);
+  reg_write_ok(REG_CTRL, 0);
+  model.note_drain(cycle);
+  reg_write_ok(REG_CTRL, CTRL_DRAIN);
+
+  // Poll STATUS while the corrections wait for the output
+  start = cycle;
+  while (cycle - start < HELD_CYCLES) begin
+    read_status(status);
+    reads++;
+    if ((status & (STATUS_IDLE | STATUS_DRAIN_DONE)) != 0) begin
+      tb_error($sformatf("cycle %0d: STATUS reads %h while %0d late corrections wait for the output", cycle, status,
+                         HELD_LATE_EVENTS - model.out_beats));
+      break;
+    end
+  end
+  if (model.out_beats != 0) tb_error($sformatf("%0d records left the held output", model.out_beats));
+  $display("drain_corrections_held: %0d STATUS reads over %0d cycles, STATUS %h", reads, cycle - start, status);
+
+  // Release the output and check the drain and the balance of corrections
+  sink_probability = 1.0;
+  wait_status(STATUS_DRAIN_DONE | STATUS_IDLE, STATUS_DRAIN_DONE | STATUS_IDLE, 20_000, "drain");
+  read_counters(counter);
+  if (counter[CNT_EVENTS_LATE] != HELD_LATE_EVENTS ||
+      counter[CNT_EVENTS_CORRECTED] + counter[CNT_DROPPED_LATE] != counter[CNT_EVENTS_LATE])
+    tb_error($sformatf("at the first idle read EVENTS_LATE %0d, EVENTS_CORRECTED %0d, DROPPED_LATE %0d",
+                       counter[CNT_EVENTS_LATE], counter[CNT_EVENTS_CORRECTED], counter[CNT_DROPPED_LATE]));
+  wait_output_quiet(300, 20_000);
+  read_cur_window(window);
+  if (window != 0) tb_error($sformatf("CUR_WINDOW reads %0d after a drain with no window data, expected 0", window));
+  model.check_drained(window, "corrections held");
+  read_counters(counter);
+  model.final_check(counter);
+  last_counters = counter;
+  run_groupby();
+endtask

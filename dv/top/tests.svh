@@ -14,6 +14,7 @@
 `include "test_enable.svh"
 `include "test_drain.svh"
 `include "test_status.svh"
+`include "test_drain_random.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -57,6 +58,8 @@ task automatic run_named_test(string name);
     "status_after_clear": test_status_after_clear();
     "drain_top_of_range": test_drain_top_of_range();
     "drain_output_held": test_drain_output_held();
+    "drain_corrections_held": test_drain_corrections_held();
+    "drain_random": test_drain_random();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

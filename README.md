@@ -404,5 +404,10 @@ counter synthesizes to 90,128 cells and 16 macros.
   capacity over the macros. With the netlist of this release, detailed
   routing otherwise left five end-of-line violations on M5 over the macro
   rows, which a second detailed routing call did not clear.
+- `top:drain_random` drains at random moments of random runs, and
+  `top:drain_corrections_held` drains with late corrections held by the
+  output. Both fail on a fault of this release that is listed in
+  `doc/known_issues.rst`: IDLE and DRAIN_DONE can read set while
+  corrections still wait in the correction ring.
 - Every synthesis and layout figure above was measured again on this
   release.
