@@ -133,3 +133,25 @@ Failing tests
 - ``top:drain_random`` fails in its rounds that drain with corrections
   waiting behind a slow output (round 14 of 60 at its seed), for the reason
   above. Its other rounds pass.
+- ``top:drain_watermark_in_flight`` A drain written while the watermark
+  tracker is still taking a watermark accepted before the disable can set
+  DRAIN_DONE before the close that this watermark causes. The close follows
+  up to about 90 cycles later, so CUR_WINDOW moves and a window-end record
+  leaves after DRAIN_DONE. The drain waits for records in the ports, lanes,
+  queues, crossbar and banks, but not for the effective watermark to follow
+  the tracker's table. In the test, disables 0 to 70 cycles after the
+  watermark beats fail and those at 100 and 200 cycles pass. The engine and
+  the counter share the fault through window control.
+- ``hh:drain_watermark_in_flight`` The same fault in the engine: disables
+  0 to 70 cycles after the watermark beats leave pane 0 current at
+  DRAIN_DONE, and its report finishes after it.
+- ``du:drain_watermark_in_flight`` The same fault in the counter, whose
+  watermarks pass the user hash first: disables 0 to 100 cycles after the
+  watermark beats leave window 0 current at DRAIN_DONE, and its window-end
+  record leaves after it.
+- ``hh:drain_random`` fails in its rounds that disable just after a closing
+  watermark (rounds 17, 60, 71 and 91 of 120 at its seed), for the reason
+  above. Its other rounds pass.
+- ``du:drain_random`` fails in its rounds that disable just after a closing
+  watermark (rounds 3, 4, 14, 16 and 91 of 100 at its seed), for the reason
+  above, and in round 18.

@@ -168,6 +168,12 @@ Corner cases
        STATUS 0x0D, CUR_WINDOW by the drain rule, and a run after the last
        drain (a known issue in the rounds with corrections waiting)
      - ``top:drain_random``
+   * - No events and watermarks from all four sources that close window 0,
+       then a disable 0 to 200 cycles after their beats and a drain:
+       CUR_WINDOW 1 when DRAIN_DONE reads set and unchanged 2,000 cycles
+       later, nothing but the output stage after DRAIN_DONE, STATUS 0x0D
+       (a known issue at the short delays)
+     - ``top:drain_watermark_in_flight``
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``
@@ -631,6 +637,18 @@ and takes its events from the records that pass.
        through pane 6, then a run from idle at a normal origin and an enable
        refused for overflow: no assertion, exact reports, the skip record,
        CUR_PANE and REFUSE 4
+   * - ``hh:drain_random``
+     - 120 rounds from idle, each with a random pane length, lateness,
+       ``P``, ``T``, ``K`` and one to four sources, random events of the
+       late, current, next and future panes, closing watermarks and idle
+       gaps with random port and output back-pressure, then a disable and a
+       drain when quiet, in a report with or without the output held, behind
+       a pending force-close, with beats held, with no data, during a skip or
+       just after a closing watermark: every report exact, CUR_PANE within
+       the range the drain rule allows and unchanged after DRAIN_DONE, at
+       most the output stage after it, STATUS 0x0D, and an exact short run
+       after each drain (a known issue in the rounds with a closing
+       watermark)
    * - ``hh:random_soak``
      - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
        weights, origin, sources) over many panes, each mixing Zipf and
@@ -981,6 +999,16 @@ per line, with the cycle of the observation point in decimal:
        skips to window 4, events of windows 4 and 5, a disable and a drain,
        then a run from idle at ORIGIN 0: no assertion, the skip record of
        windows 0 to 3, exact windows 4 and 5, CUR_WINDOW 6 with its start
+   * - ``du:drain_random``
+     - 100 rounds from idle, each with a random window length, lateness,
+       campaigns, export bit and one to four sources, random events of the
+       late, current, next and future windows, closing watermarks and idle
+       gaps with random port and output back-pressure, then a disable and a
+       drain at the moments of ``hh:drain_random``: every result exact,
+       CUR_WINDOW within the range the drain rule allows and unchanged
+       after DRAIN_DONE, no record after it, STATUS read every 4 cycles
+       against the model, and an exact short run after each drain (a known
+       issue in the rounds with a closing watermark)
    * - ``du:review_release_stall``
      - The output takes the five results of window 0 and then holds TREADY
        low for 3,000 cycles with the window-end record waiting. Parity 0

@@ -235,3 +235,81 @@ task automatic test_drain_top_of_range();
   print_measured("drain_top_of_range_normal");
   run_groupby();
 endtask
+
+// Drain written while a watermark that closes the empty current window is still being taken
+localparam int unsigned WM_FLIGHT_DELAYS[8] = '{0, 2, 8, 20, 40, 70, 100, 200};
+localparam longint unsigned WM_FLIGHT_QUIET = 2_000;
+
+task automatic test_drain_watermark_in_flight();
+  du_config cfg = du_steps::default_config();
+  gtw_script_traffic script = new();
+  bit [31:0] done_status;
+  bit [31:0] status;
+  bit [31:0] window;
+  bit [31:0] later_window;
+  longint unsigned done_records;
+  longint unsigned done_cycle;
+  int unsigned failed_delays = 0;
+  deadline = cycle + 1_000_000;
+  cfg.origin = 20_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'hF;
+  wait_init();
+
+  foreach (WM_FLIGHT_DELAYS[index]) begin
+    int unsigned delay = WM_FLIGHT_DELAYS[index];
+    int unsigned errors_before = error_count;
+    start_run(cfg);
+
+    // Close the empty window 0 by watermarks from every source, then disable and drain
+    push_watermarks(script, 0, 3, cfg.start_of(1) + 10);
+    run_traffic(script, 1_000);
+    repeat (delay) @(negedge clk);
+    reg_write_ok(REG_CTRL, 0);
+    ingest_on = 0;
+    drain_run();
+    wait_status(STATUS_DRAIN_DONE, STATUS_DRAIN_DONE, 20_000, "drain");
+    done_status = model.status_reads[$].value;
+    done_records = output_records;
+    done_cycle = cycle;
+    reg_read_ok(REG_CUR_WINDOW, window);
+
+    // Let the counter settle, then read it again
+    repeat (WM_FLIGHT_QUIET) @(negedge clk);
+    read_status(status);
+    reg_read_ok(REG_CUR_WINDOW, later_window);
+    $display("drain_watermark_in_flight: disable %0d cycles after the watermarks, CUR_WINDOW %0d at DRAIN_DONE and %0d later, %0d records after it, %0d window-ends, STATUS %h at DRAIN_DONE and %h later",
+             delay, window, later_window, output_records - done_records, model.ends.size(), done_status, status);
+
+    // Check that the watermark close came before DRAIN_DONE and nothing moved after it. A flush ends only
+    // once its window-end record has left the port, and the drain waits for every flush, so no record
+    // may leave after DRAIN_DONE.
+    if (window != 1)
+      tb_error($sformatf("delay %0d: CUR_WINDOW reads %0d at DRAIN_DONE, the watermark closes window 0", delay,
+                         window));
+    if (later_window != window)
+      tb_error($sformatf("delay %0d: CUR_WINDOW moved from %0d to %0d after DRAIN_DONE", delay, window,
+                         later_window));
+    if (done_status != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("delay %0d: STATUS reads %h at DRAIN_DONE, expected the drained idle value", delay,
+                         done_status));
+    if (output_records != done_records)
+      tb_error($sformatf("delay %0d: %0d records, the last at cycle %0d, left after DRAIN_DONE was read at cycle %0d",
+                         delay, output_records - done_records, last_output_cycle, done_cycle));
+
+    // Window 0 is flushed like any other and writes only its window-end record. The drain then finds
+    // no data and closes nothing.
+    if (model.ends.size() != 1)
+      tb_error($sformatf("delay %0d: %0d window-end records, expected the one of window 0", delay,
+                         model.ends.size()));
+    review_steps::expect_end($sformatf("delay %0d", delay), 0, 0, 0, 1, 0, 0);
+    if (status != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("delay %0d: STATUS reads %h after the drain", delay, status));
+    check_run();
+    if (error_count != errors_before) failed_delays++;
+  end
+  $display("MEASURED drain_watermark_in_flight delays=%0d failed=%0d", $size(WM_FLIGHT_DELAYS), failed_delays);
+  run_groupby();
+endtask

@@ -127,6 +127,7 @@ endfunction
 `include "test_review.svh"
 `include "test_drain.svh"
 `include "test_registers.svh"
+`include "test_drain_random.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -152,6 +153,8 @@ task automatic run_named_test(string name);
     "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
     "drain_top_of_range": test_drain_top_of_range();
+    "drain_random": test_drain_random();
+    "drain_watermark_in_flight": test_drain_watermark_in_flight();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

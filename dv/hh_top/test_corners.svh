@@ -337,3 +337,80 @@ task automatic test_drain_top_of_range();
   print_measured("drain_top_of_range");
   run_groupby();
 endtask
+
+// Drain written while a watermark that closes the empty current pane is still being taken
+localparam int unsigned WM_FLIGHT_DELAYS[8] = '{0, 2, 8, 20, 40, 70, 100, 200};
+localparam longint unsigned WM_FLIGHT_QUIET = 2_000;
+
+task automatic test_drain_watermark_in_flight();
+  hh_config cfg = new();
+  gtw_script_traffic script = new();
+  bit [31:0] status;
+  longint unsigned done_records;
+  longint unsigned done_cycle;
+  longint pane;
+  longint later_pane;
+  int unsigned failed_delays = 0;
+  deadline = cycle + 1_000_000;
+  cfg.origin = 20_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'hF;
+  cfg.panes = 1;
+  wait_init();
+
+  foreach (WM_FLIGHT_DELAYS[index]) begin
+    int unsigned delay = WM_FLIGHT_DELAYS[index];
+    int unsigned errors_before = error_count;
+    longint unsigned report_done = NEVER;
+    start_run(cfg);
+
+    // Close the empty pane 0 by watermarks from every source, then disable and drain
+    push_watermarks(script, 0, 3, cfg.start_of(1) + 10);
+    send_script(script, 1_000);
+    repeat (delay) @(negedge clk);
+    reg_write_ok(REG_CTRL, 0);
+    ingest_on = 0;
+    drain_run();
+    wait_status(STATUS_DRAIN_DONE, STATUS_DRAIN_DONE, 20_000, "drain");
+    done_records = output_records;
+    done_cycle = cycle;
+    read_cur_pane(pane);
+
+    // Let the engine settle, then read it again
+    repeat (WM_FLIGHT_QUIET) @(negedge clk);
+    read_status(status);
+    read_cur_pane(later_pane);
+    foreach (model.handovers[position])
+      if (model.handovers[position].pane == 0 && model.handovers[position].scan)
+        report_done = model.handovers[position].done_cycle;
+    $display("drain_watermark_in_flight: disable %0d cycles after the watermarks, CUR_PANE %0d at DRAIN_DONE and %0d later, %0d records after it, %0d report-ends, STATUS %h",
+             delay, pane, later_pane, output_records - done_records, model.out_reports, status);
+
+    // Check that the watermark close came before DRAIN_DONE and nothing moved after it
+    if (pane != 1)
+      tb_error($sformatf("delay %0d: CUR_PANE reads %0d at DRAIN_DONE, the watermark closes pane 0", delay, pane));
+    if (later_pane != pane)
+      tb_error($sformatf("delay %0d: CUR_PANE moved from %0d to %0d after DRAIN_DONE", delay, pane, later_pane));
+    if (report_done == NEVER || report_done > done_cycle)
+      tb_error($sformatf("delay %0d: the report of pane 0 %s, after DRAIN_DONE was read at cycle %0d", delay,
+                         (report_done == NEVER) ? "never finished" : $sformatf("finished at cycle %0d", report_done),
+                         done_cycle));
+    if (output_records > done_records + OUTPUT_STAGE)
+      tb_error($sformatf("delay %0d: %0d records left after DRAIN_DONE, the output stage holds %0d", delay,
+                         output_records - done_records, OUTPUT_STAGE));
+
+    // The watermark close of an empty pane still writes a report-end with no results, and the drain
+    // then finds no slot with data and writes no report of its own. So pane 0 has the only report.
+    if (model.out_reports != 1)
+      tb_error($sformatf("delay %0d: %0d report-end records, expected the one of pane 0", delay, model.out_reports));
+    expect_report(0, 0, 0, -1, $sformatf("delay %0d", delay));
+    if (status != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("delay %0d: STATUS reads %h after the drain", delay, status));
+    check_run();
+    if (error_count != errors_before) failed_delays++;
+  end
+  $display("MEASURED drain_watermark_in_flight delays=%0d failed=%0d", $size(WM_FLIGHT_DELAYS), failed_delays);
+  run_groupby();
+endtask

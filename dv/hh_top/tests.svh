@@ -227,6 +227,7 @@ endfunction
 `include "test_soak.svh"
 `include "test_version.svh"
 `include "test_corners.svh"
+`include "test_drain_random.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -262,6 +263,8 @@ task automatic run_named_test(string name);
     "drain_pending_close": test_drain_pending_close();
     "status_after_clear": test_status_after_clear();
     "drain_top_of_range": test_drain_top_of_range();
+    "drain_random": test_drain_random();
+    "drain_watermark_in_flight": test_drain_watermark_in_flight();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -653,3 +653,69 @@ task automatic test_drain_corrections_held();
   last_counters = counter;
   run_groupby();
 endtask
+
+// Drain written while a watermark that closes the empty current window is still being taken
+localparam int unsigned WM_FLIGHT_DELAYS[8] = '{0, 2, 8, 20, 40, 70, 100, 200};
+localparam longint unsigned WM_FLIGHT_QUIET = 2_000;
+
+task automatic test_drain_watermark_in_flight();
+  gtw_config cfg = new();
+  gtw_script_traffic script = new();
+  bit [31:0] status;
+  longint unsigned done_beats;
+  longint unsigned done_ends;
+  longint window;
+  longint later_window;
+  int unsigned failed_delays = 0;
+  deadline = cycle + 1_000_000;
+  cfg.origin = 20_000;
+  cfg.window_len = 1_000;
+  cfg.lateness = 0;
+  cfg.idle_timeout = 0;
+  cfg.source_enable = 64'hF;
+  wait_init();
+
+  foreach (WM_FLIGHT_DELAYS[index]) begin
+    int unsigned errors_before = error_count;
+    start_run(cfg);
+
+    // Close the empty window 0 by watermarks from every source, then disable and drain
+    push_watermarks(script, 0, 3, cfg.start_of(1) + 10);
+    run_traffic(script, 1_000);
+    repeat (WM_FLIGHT_DELAYS[index]) @(negedge clk);
+    reg_write_ok(REG_CTRL, 0);
+    model.note_drain(cycle);
+    reg_write_ok(REG_CTRL, CTRL_DRAIN);
+    wait_status(STATUS_DRAIN_DONE, STATUS_DRAIN_DONE, 20_000, "drain");
+    done_beats = model.out_beats;
+    done_ends = model.out_window_ends;
+    read_cur_window(window);
+
+    // The close that the watermark asked for belongs before DRAIN_DONE, and nothing follows it
+    repeat (WM_FLIGHT_QUIET) @(negedge clk);
+    read_status(status);
+    read_cur_window(later_window);
+    $display("drain_watermark_in_flight: disable %0d cycles after the watermarks, CUR_WINDOW %0d at DRAIN_DONE and %0d later, %0d records after it, STATUS %h",
+             WM_FLIGHT_DELAYS[index], window, later_window, model.out_beats - done_beats, status);
+    if (window != 1)
+      tb_error($sformatf("delay %0d: CUR_WINDOW reads %0d at DRAIN_DONE, the watermark closes window 0",
+                         WM_FLIGHT_DELAYS[index], window));
+    if (later_window != window)
+      tb_error($sformatf("delay %0d: CUR_WINDOW moved from %0d to %0d after DRAIN_DONE", WM_FLIGHT_DELAYS[index],
+                         window, later_window));
+    if (model.out_beats > done_beats + OUTPUT_STAGE)
+      tb_error($sformatf("delay %0d: %0d records, %0d of them window-end records, left after DRAIN_DONE",
+                         WM_FLIGHT_DELAYS[index], model.out_beats - done_beats, model.out_window_ends - done_ends));
+    if (model.out_window_ends != 1)
+      tb_error($sformatf("delay %0d: %0d window-end records, expected the one of window 0", WM_FLIGHT_DELAYS[index],
+                         model.out_window_ends));
+    if (status != (STATUS_INIT_DONE | STATUS_IDLE | STATUS_DRAIN_DONE))
+      tb_error($sformatf("delay %0d: STATUS reads %h after the drain", WM_FLIGHT_DELAYS[index], status));
+    model.check_drained(later_window, "watermark in flight");
+    read_counters(last_counters);
+    model.final_check(last_counters);
+    if (error_count != errors_before) failed_delays++;
+  end
+  $display("MEASURED drain_watermark_in_flight delays=%0d failed=%0d", $size(WM_FLIGHT_DELAYS), failed_delays);
+  run_groupby();
+endtask

@@ -60,6 +60,7 @@ task automatic run_named_test(string name);
     "drain_output_held": test_drain_output_held();
     "drain_corrections_held": test_drain_corrections_held();
     "drain_random": test_drain_random();
+    "drain_watermark_in_flight": test_drain_watermark_in_flight();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -404,10 +404,13 @@ counter synthesizes to 90,128 cells and 16 macros.
   capacity over the macros. With the netlist of this release, detailed
   routing otherwise left five end-of-line violations on M5 over the macro
   rows, which a second detailed routing call did not clear.
-- `top:drain_random` drains at random moments of random runs, and
-  `top:drain_corrections_held` drains with late corrections held by the
-  output. Both fail on a fault of this release that is listed in
-  `doc/known_issues.rst`: IDLE and DRAIN_DONE can read set while
-  corrections still wait in the correction ring.
+- `top:drain_random`, `hh:drain_random` and `du:drain_random` drain at
+  random moments of random runs. They and three directed tests fail on two
+  faults that are listed in `doc/known_issues.rst`. In Gigha-TWA, IDLE and
+  DRAIN_DONE can read set while corrections still wait in the correction
+  ring (`top:drain_corrections_held`). In all three blocks, a drain written
+  while a closing watermark is still being taken can set DRAIN_DONE before
+  that close (`top:drain_watermark_in_flight`,
+  `hh:drain_watermark_in_flight`, `du:drain_watermark_in_flight`).
 - Every synthesis and layout figure above was measured again on this
   release.
