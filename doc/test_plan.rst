@@ -649,6 +649,12 @@ and takes its events from the records that pass.
        most the output stage after it, STATUS 0x0D, and an exact short run
        after each drain (a known issue in the rounds with a closing
        watermark)
+   * - ``hh:drain_watermark_in_flight``
+     - No events, ``P`` of 1 and watermarks from all four sources that
+       close pane 0, then a disable 0 to 200 cycles after their beats and a
+       drain: CUR_PANE 1 and pane 0's empty report finished when DRAIN_DONE
+       reads set, CUR_PANE unchanged 2,000 cycles later, no other report,
+       STATUS 0x0D (a known issue at the short delays)
    * - ``hh:random_soak``
      - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
        weights, origin, sources) over many panes, each mixing Zipf and
@@ -1009,6 +1015,12 @@ per line, with the cycle of the observation point in decimal:
        after DRAIN_DONE, no record after it, STATUS read every 4 cycles
        against the model, and an exact short run after each drain (a known
        issue in the rounds with a closing watermark)
+   * - ``du:drain_watermark_in_flight``
+     - No events and watermarks from all four sources that close window 0,
+       then a disable 0 to 200 cycles after their beats and a drain:
+       CUR_WINDOW 1 and STATUS 0x0D when DRAIN_DONE reads set, CUR_WINDOW
+       unchanged 2,000 cycles later and no record after DRAIN_DONE (a known
+       issue at the short delays)
    * - ``du:review_release_stall``
      - The output takes the five results of window 0 and then holds TREADY
        low for 3,000 cycles with the window-end record waiting. Parity 0
