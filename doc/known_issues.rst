@@ -153,5 +153,5 @@ Failing tests
   watermark (rounds 17, 60, 71 and 91 of 120 at its seed), for the reason
   above. Its other rounds pass.
 - ``du:drain_random`` fails in its rounds that disable just after a closing
-  watermark (rounds 3, 4, 14, 16 and 91 of 100 at its seed), for the reason
-  above, and in round 18.
+  watermark (rounds 3, 4, 14, 16 and 79 of 100 at its seed), for the reason
+  above. Its other rounds pass.

@@ -309,8 +309,11 @@ class drain_random_steps;
           while (model.cur == from && cycle - start < 2_000) @(negedge clk);
           if (model.cur - from < 2)
             $display("drain_random: %s: window %0d closed on its own before the skip", what, from);
+          // Send current-window events ahead of next-window ones. The next window's table is still held by the
+          // stalled flush, so a next-window event waits in its lane and the pending close passes whatever is behind it.
           if ($urandom_range(1)) begin
-            push_round_events(after, $urandom_range(16, 1), 0, 1);
+            push_round_events(after, $urandom_range(8, 1), 0, 0);
+            push_round_events(after, $urandom_range(8), 1, 1);
             traffic = after;
             source_run = 1;
           end
