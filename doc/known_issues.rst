@@ -102,8 +102,9 @@ Distinct-user counter
   mutant runner and was reported as a survivor, so ``make ci`` runs the
   mutants before those steps.
 - ``du_conservation:total`` is the slowest proof of the counter, about 200
-  to 320 s of wall time with four tasks at a time, inside the 900 s limit of
-  ``make formal``.
+  to 320 s of wall time with four tasks at a time, and 590 s in a ``make
+  ci`` run beside the coverage step, inside the 900 s limit of ``make
+  formal``.
 - When a watermark passes several windows while a flush runs, a close that
   became pending during the flush takes effect when it ends, ahead of a
   skip. ``du:review_skip_during_flush`` therefore accepts either closes of

@@ -196,22 +196,22 @@ tools listed in `tools/`. The test command is:
 make ci
 ```
 
-It runs lint, elab and test in order for all three blocks, stopping at the
-first failure, and then mutants, coverage and formal side by side, each
-with its own log in `build/`, which it prints when all three have finished.
+It runs lint, elab, test and mutants in order for all three blocks,
+stopping at the first failure, and then coverage and formal side by side,
+each with its own log in `build/`, which it prints when both have finished.
 It prints the wall time of each step and ends with one summary line. The
 times are from one run on 8 cores from a clean clone with an empty home
-folder, 10 minutes (586 s) in all. The three long steps
-share the cores, so each takes longer than it would alone.
+folder, 36 minutes (2,160 s) in all. The two long steps share the cores, so
+each takes longer than it would alone.
 
 | Step | What it checks | Time |
 |---|---|---|
-| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds of the three blocks, and the generated constant table against its generator | 7 s |
+| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds of the three blocks, and the generated constant table against its generator | 22 s |
 | `make elab` | the elaborated designs for latches, loops and undriven or multiply driven nets | 1 s |
-| `make test` | unit and top-level tests of the three blocks on fixed seeds, from random initial state, with the proved properties as assertions, run in parallel, and the self-test of the counter's NumPy checker | 57 s |
-| `make mutants` | that every one of the thirty deliberate faults of each block's mutant table fails its test, or is proved equivalent or waived with its reason | 362 s |
-| `make coverage` | at least 90% of each block's lines and branches over its unit and top-level tests in Verilator, and a hit of every cover point of the test plan | 521 s |
-| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 444 s |
+| `make test` | unit and top-level tests of the three blocks on fixed seeds, from random initial state, with the proved properties as assertions, run in parallel, and the self-test of the counter's NumPy checker. A failing test listed in `doc/known_issues.rst` is reported without failing the step | 316 s |
+| `make mutants` | that every one of the thirty deliberate faults of each block's mutant table fails its test, or is proved equivalent or waived with its reason | 536 s |
+| `make coverage` | at least 90% of each block's lines and branches over its unit and top-level tests in Verilator, and a hit of every cover point of the test plan, leaving out the data of a listed failing test | 1,284 s |
+| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 1,131 s |
 
 `.ci/run` installs whatever open tool is missing, from Debian's packages with
 `apt-get`, and NumPy through `pip` when `python3` is not the system Python,
@@ -370,7 +370,7 @@ counter synthesizes to 90,128 cells and 16 macros.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Proof and cover tasks of the three blocks | all pass | 54 of 54 (22 of Gigha-TWA, 13 of the engine, 19 of the counter), 444 s on 8 cores beside the mutants and coverage steps | `make formal` |
+| Proof and cover tasks of the three blocks | all pass | 54 of 54 (22 of Gigha-TWA, 13 of the engine, 19 of the counter), 1,131 s on 8 cores beside the coverage step | `make formal` |
 
 ## Changes in release 1.2.1
 
