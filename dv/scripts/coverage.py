@@ -350,20 +350,19 @@ def main():
                 runs.remove(job)
                 name, passed, data, seconds, cpu = job.result()
                 cpu_total += cpu
+                # A listed test that fails neither fails the step nor adds to the figures. A passing
+                # test without coverage data still fails, listed or not.
+                if not passed and name in known:
+                    print(f"  {name}: failed, listed as a known issue, its coverage not merged"
+                          f" (log {data.parent / 'run.log'}) in {seconds:.0f} s", flush=True)
+                    known_failed += 1
+                    continue
                 if passed and not data.exists():
                     passed = False
                     verdict = "FAILED (no coverage data)"
-                elif passed:
-                    verdict = "passed"
-                elif name in known:
-                    verdict = f"failed, listed as a known issue, its coverage not merged (log {data.parent / 'run.log'})"
                 else:
-                    verdict = f"FAILED (log {data.parent / 'run.log'})"
+                    verdict = "passed" if passed else f"FAILED (log {data.parent / 'run.log'})"
                 print(f"  {name}: {verdict} in {seconds:.0f} s", flush=True)
-                # A known failure neither fails the step nor adds to the figures
-                if not passed and name in known:
-                    known_failed += 1
-                    continue
                 failed += not passed
                 if data.exists():
                     data_files.append(data)
