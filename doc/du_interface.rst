@@ -201,10 +201,11 @@ rules differ:
   its lane during the skip cancels it. A skip therefore never starts while
   a flush owns a parity.
 * A drain first waits until no record accepted before the disable is left
-  in a port, the user hash, a lane, a queue, the crossbar or a bank, and
-  until a pending close and every flush have ended. It then closes windows
-  as in Gigha-TWA, and a record in the user hash counts as inside the
-  counter.
+  in a port, the user hash, a lane, a queue, the crossbar or a bank, until
+  the effective watermark has been formed from every watermark accepted
+  before the disable, and until a pending close and every flush have ended.
+  It then closes windows as in Gigha-TWA, and a record in the user hash
+  counts as inside the counter.
 * A window without data is closed and flushed like any other, and its flush
   writes only the window-end record.
 

@@ -247,7 +247,9 @@ Drain
 ~~~~~
 
 Writing ``CTRL.DRAIN`` while the engine is disabled first waits until no
-record accepted before the disable is left inside the engine. It then closes
+record accepted before the disable is left inside the engine. A watermark is
+inside until the effective watermark has been formed from it, so a close that
+it causes is taken before the drain judges the slots. It then closes
 panes ``c``, ``c+1``, ``c+2`` and so on, one at a time, each with its report,
 where ``c`` is the current pane once a close pending at the request has been
 taken. A pane is closed only while some slot of some cell holds data, judged

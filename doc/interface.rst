@@ -488,13 +488,16 @@ close and skip ahead. A pending close and a running flush still complete.
 A write with DRAIN set is refused with SLVERR when the block is enabled or the
 same write sets ENABLE. Otherwise the block first waits until no record
 accepted before the disable is left in a port, lane, queue, the crossbar or a
-bank, and until a pending close and every flush have ended. Then, while the
-current or the next window holds data, it closes the current window and
-waits for the flush of that close and for the records inside the block.
-Records that the close releases, such as events that waited in a lane for a
-table, count as inside. When neither the current nor the next window holds
-data, the block sets STATUS.DRAIN_DONE and is idle. An enable accepted while
-a drain runs resumes and ends the drain, and DRAIN_DONE stays low.
+bank, until the effective watermark has been formed from every watermark
+accepted before the disable, and until a pending close and every flush have
+ended. A close that such a watermark causes therefore comes first. Then, while
+the current or the next window holds data, it closes the current window and
+waits for the flush of that close and for the records still on their way to
+a table. Records that the close releases, such as events that waited in a
+lane for a table, count among them. When neither the current nor the next window holds
+data and the output has taken every record of the block, corrections
+included, the block sets STATUS.DRAIN_DONE and is idle. An enable accepted
+while a drain runs resumes and ends the drain, and DRAIN_DONE stays low.
 
 STATUS
 ~~~~~~
@@ -512,9 +515,12 @@ Bits   Name           Description
                       2 lateness not below length, 3 no source enabled, 4 overflow
 =====  =============  ===============================================================
 
-REFUSE clears on an accepted enable. After reset, INIT_DONE, IDLE and both
-table states change in the same cycle, so no read shows INIT_DONE with a
-clearing table.
+A record is inside the block from its acceptance until the output has taken
+it, so IDLE stays low while a result or correction waits in the correction
+ring, its staging buffers or the output stage. A watermark is inside until
+the effective watermark has been formed from it. REFUSE clears on an
+accepted enable. After reset, INIT_DONE, IDLE and both table states change
+in the same cycle, so no read shows INIT_DONE with a clearing table.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~

@@ -248,6 +248,15 @@ that has already read the source holding the minimum keeps its old value.
 Under round-robin an entry waits at most about four cycles per entry ahead of
 it in its lane FIFO.
 
+``o_busy`` is high while a lane FIFO holds a watermark, one is in the pick
+register, or a stored watermark has not yet reached ``o_eff_wm``. A watermark
+stored before the scan reads its source is read by the current pass, and one
+stored to a source already read waits for the next pass. Two flags follow
+these two cases, and a two-stage shift follows the pass result from the read
+of the last source to ``o_eff_wm``. ``o_busy`` therefore falls in the cycle
+in which ``o_eff_wm`` has been formed from every watermark taken. The
+watermark rule and the drain see the new value in the next cycle.
+
 Window control (``gtw_window_ctrl``)
 ------------------------------------
 
@@ -283,9 +292,20 @@ and can rise in the cycle they open.
 A drain request (``i_drain_req``) arrives only while the block is disabled,
 and the drain then runs in steps. A step waits until both tables are open,
 no flush, load or skip runs and ``i_pipeline_busy`` is low, and then for two
-more quiet cycles. It closes the current window if either table holds data
-(the live bit or a busy flag of its parity), and otherwise ends the drain
-and raises ``o_drain_done``. The drain keeps no windows from the request, so
+more quiet cycles. ``i_pipeline_busy`` covers every record that can still
+reach a table and the watermark tracker, so a close that a watermark
+accepted before the disable causes is taken before the step. A step closes
+the current window if either table holds data (the live bit or a busy flag
+of its parity). Otherwise it waits until ``i_output_busy`` is low as well,
+and then ends the drain and raises ``o_drain_done``. ``i_output_busy``
+covers the records on their way out (in Gigha-TWA, the correction ring and
+the output merger), which no longer change a window, so a drain step does
+not wait for them. ``o_idle`` needs both busy inputs low. In Gigha-TWA,
+``i_pipeline_busy`` is the OR of the ports', classifiers' and tracker's busy,
+the parity busy flags and the banks' spill valids, and ``i_output_busy`` the
+OR of the ring's and merger's busy. The engine ties ``i_output_busy`` low,
+because its reporter reports done only after the output has taken the
+report-end record. The drain keeps no windows from the request, so
 records that a pending close lets into a table after the request are
 drained too. Nothing enters a disabled block and each flush removes data
 (in the engine, the slot of the oldest pane), so the drain ends. In
@@ -369,10 +389,11 @@ per cycle, at consecutive positions, position ``k`` going to column
 ``k % RING_COLUMNS``. A spill takes the window of its parity from
 ``i_parity_window`` as it is staged. The ring reads one entry per cycle and
 formats it as a correction record. ``o_half_full`` is high while more than
-half the ring is in use, and ``o_busy`` while any staging buffer holds an
-entry. A drop is judged on the registered staging fill, the ring only writes
-into free room (a read in the same cycle does not count as freeing space),
-and a three-entry output buffer hides the RAM latency.
+half the ring is in use, and ``o_busy`` while an entry is in a staging
+buffer, the ring, the read in flight or the output buffer. A drop is judged
+on the registered staging fill, the ring only writes into free room (a read
+in the same cycle does not count as freeing space), and a three-entry output
+buffer hides the RAM latency.
 
 Output merger (``gtw_out_merger``)
 ----------------------------------
@@ -383,7 +404,7 @@ first. Otherwise, while the flush has records, it gets seven beats of every
 eight and corrections the eighth. Outside a flush, corrections go first. A
 source with nothing to send never holds the other back. An output register
 and one skid entry keep the input ready signals free of any path from
-TREADY.
+TREADY. ``o_busy`` is high while either holds a record.
 
 Registers (``gtw_regs``)
 ------------------------
@@ -562,8 +583,10 @@ inputs are tied low.
 Window control sees the OR of the banks' has-data flags per parity as
 ``i_table_live``, the queues', crossbar's and banks' parity busy flags as
 ``i_parity_busy``, and the ports, user hashes and classifiers as well in
-``i_pipeline_busy``, so a skip never overtakes a straggler and a drain
-waits for every record inside. Its flush command starts the estimator, the
+``i_pipeline_busy``, together with the watermark tracker's busy, so a skip
+never overtakes a straggler and a drain waits for every record inside.
+``i_output_busy`` is tied low, because the estimator reports done only after
+the output has taken its window-end record. Its flush command starts the estimator, the
 estimator's done releases the parity, and its ownership flags hand each
 bank's RAM of the closed parity to the walk. ``i_init_done`` is the AND of
 the banks' clears after reset.

@@ -176,6 +176,7 @@ module gtw_du_top
   logic [1:0]                                 parity_busy;
   logic [1:0]                                 table_live;
   logic                                       pipeline_busy;
+  logic                                       tracker_busy;
   logic                                       ingest_stall;
   logic [CNT_NUM_W-1:0][CNT_INCR_W-1:0]       cnt_incr;
 
@@ -349,6 +350,7 @@ module gtw_du_top
     .i_stall          (ingest_stall),
     .i_restart        (tracker_restart),
     .o_eff_wm         (eff_wm),
+    .o_busy           (tracker_busy),
     .o_source_active  (source_active),
     .o_cnt_regressed  (cnt_wm_regressed),
     .o_cnt_accepted   (cnt_wm_accepted)
@@ -372,6 +374,7 @@ module gtw_du_top
     .i_table_live            (table_live),
     .i_parity_busy           (parity_busy),
     .i_pipeline_busy         (pipeline_busy),
+    .i_output_busy           (1'b0),
     .o_bounds                (bounds),
     .o_table_open            (table_open),
     .o_table_state           (table_state),
@@ -497,7 +500,7 @@ module gtw_du_top
       table_live |= bank_has_data[b];
     end
     init_done = &bank_init_done;
-    pipeline_busy = (|port_busy) | (|hash_busy) | (|lane_busy) | (|parity_busy);
+    pipeline_busy = tracker_busy | (|port_busy) | (|hash_busy) | (|lane_busy) | (|parity_busy);
     ingest_stall = |port_backpressure;
   end
 

@@ -17,7 +17,8 @@ module gtw_out_merger
     output logic [OUT_W/8-1:0] o_tkeep,
     output logic               o_tlast,
     output logic               o_tvalid,
-    input  logic               i_tready
+    input  logic               i_tready,
+    output logic               o_busy
 );
 
   // Flush beats per correction beat while both wait
@@ -101,6 +102,7 @@ module gtw_out_merger
   assign o_tdata  = out_data_r;
   assign o_tkeep  = '1;
   assign o_tlast  = 1'b1;
+  assign o_busy   = out_valid_r || skid_valid_r;
 
 `ifndef SYNTHESIS
   // The formatter splits system calls inside properties, so it skips this one.

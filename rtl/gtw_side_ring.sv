@@ -284,7 +284,7 @@ module gtw_side_ring
   assign o_cnt_corrected = out_pop ? CNT_INCR_W'(out_head.impressions) + CNT_INCR_W'(out_head.clicks) : '0;
   assign o_cnt_corr_records = out_pop;
   assign o_half_full = (32'(occ_r) > CAPACITY / 2);
-  assign o_busy = !(&stage_empty);
+  assign o_busy = !(&stage_empty) || (occ_r != '0) || inflight_r || !out_empty;
 
 `ifndef SYNTHESIS
   int granted;

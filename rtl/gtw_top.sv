@@ -172,6 +172,7 @@ module gtw_top
   logic                                       corr_ready;
   logic                                       ring_half_full;
   logic                                       ring_busy;
+  logic                                       merger_busy;
   logic [CNT_INCR_W-1:0]                      cnt_corrected;
   logic [CNT_INCR_W-1:0]                      cnt_dropped_late;
   logic [CNT_INCR_W-1:0]                      cnt_dropped_spill;
@@ -181,6 +182,8 @@ module gtw_top
   logic [1:0]                                 parity_busy;
   logic [1:0]                                 table_live;
   logic                                       pipeline_busy;
+  logic                                       tracker_busy;
+  logic                                       output_busy;
   logic                                       ingest_stall;
   logic [CNT_NUM_W-1:0][CNT_INCR_W-1:0]       cnt_incr;
 
@@ -337,6 +340,7 @@ module gtw_top
     .i_stall          (ingest_stall),
     .i_restart        (tracker_restart),
     .o_eff_wm         (eff_wm),
+    .o_busy           (tracker_busy),
     .o_source_active  (source_active),
     .o_cnt_regressed  (cnt_wm_regressed),
     .o_cnt_accepted   (cnt_wm_accepted)
@@ -360,6 +364,7 @@ module gtw_top
     .i_table_live            (table_live),
     .i_parity_busy           (parity_busy),
     .i_pipeline_busy         (pipeline_busy),
+    .i_output_busy           (output_busy),
     .o_bounds                (bounds),
     .o_table_open            (table_open),
     .o_table_state           (table_state),
@@ -458,7 +463,8 @@ module gtw_top
     .o_tkeep          (o_m_axis_tkeep),
     .o_tlast          (o_m_axis_tlast),
     .o_tvalid         (o_m_axis_tvalid),
-    .i_tready         (i_m_axis_tready)
+    .i_tready         (i_m_axis_tready),
+    .o_busy           (merger_busy)
   );
 
   // Registers
@@ -517,7 +523,8 @@ module gtw_top
         table_live[p] |= (live_count[b][p] != '0);
       end
     end
-    pipeline_busy = ring_busy | (|port_busy) | (|lane_busy) | (|parity_busy) | (|spill_valid);
+    pipeline_busy = tracker_busy | (|port_busy) | (|lane_busy) | (|parity_busy) | (|spill_valid);
+    output_busy = ring_busy | merger_busy;
     ingest_stall = |port_backpressure;
   end
 

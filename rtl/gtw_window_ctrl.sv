@@ -23,6 +23,7 @@ module gtw_window_ctrl
     input  logic    [          1:0]               i_table_live,
     input  logic    [          1:0]               i_parity_busy,
     input  logic                                  i_pipeline_busy,
+    input  logic                                  i_output_busy,
     output bounds_t                               o_bounds,
     output logic    [          1:0]               o_table_open,
     output logic    [          1:0][         1:0] o_table_state,
@@ -255,8 +256,8 @@ module gtw_window_ctrl
     wm_rule = compare_valid_r && wm_ge_cur_r;
     force_rule = compare_valid_r && force_hit_r;
 
-    // A drain waits for every record still inside the block, so that none lands in a window after the
-    // drain has judged it empty.
+    // A drain waits for every record that can still reach a table or raise the watermark, so that none
+    // lands in a window or closes one after the drain has judged it empty.
     drain_ready = both_open && !flush_busy_r && (load_state_r == LOAD_IDLE) && (skip_state_r == SKIP_IDLE)
         && !i_enable_set && !i_pipeline_busy;
     // Each drain step judges the windows open at that point, so records that a pending close let in
@@ -269,7 +270,8 @@ module gtw_window_ctrl
     skip_start = settled && both_open && !flush_busy_r && tables_empty && compare_valid_r && wm_ge_next_r
         && !skip_hold_r;
     close = close_cause && both_open && !skip_start;
-    drain_finish = drain_step && !drain_rule && !close;
+    // Records on their way out cannot change a window, so only the end of a drain waits for them
+    drain_finish = drain_step && !drain_rule && !close && !i_output_busy;
 
     load_start = i_enable_set && (idle_r || !bounds_valid_r);
     skip_commit = (skip_state_r == SKIP_CHECK) && tables_empty && (busy_prev_r == '0);
@@ -513,8 +515,8 @@ module gtw_window_ctrl
   // Hold the lanes around the commit and while boundaries are rebuilt
   always_comb begin
     freeze_nxt = (skip_state_nxt == SKIP_FREEZE) || (skip_state_nxt == SKIP_CHECK) || (load_state_nxt != LOAD_IDLE);
-    idle_nxt = (both_open || opening) && (i_table_live == '0) && !i_pipeline_busy && !flush_busy_r && !close_cause
-        && (skip_state_r == SKIP_IDLE) && !i_enable_set && !i_drain_req;
+    idle_nxt = (both_open || opening) && (i_table_live == '0) && !i_pipeline_busy && !i_output_busy && !flush_busy_r
+        && !close_cause && (skip_state_r == SKIP_IDLE) && !i_enable_set && !i_drain_req;
   end
 
   // Control registers

@@ -20,6 +20,7 @@ module gtw_wm_tracker
     input  logic                                 i_stall,
     input  logic                                 i_restart,
     output logic [     TIME_W-1:0]               o_eff_wm,
+    output logic                                 o_busy,
     output logic [NUM_SOURCES-1:0]               o_source_active,
     output logic                                 o_cnt_regressed,
     output logic                                 o_cnt_accepted
@@ -98,6 +99,14 @@ module gtw_wm_tracker
   logic [      TIME_W-1:0] pass_min_nxt;
   logic [      TIME_W-1:0] eff_wm_r;
   logic [      TIME_W-1:0] eff_wm_nxt;
+
+  // Taken watermarks not yet in the effective watermark
+  logic                    taken_this_r;
+  logic                    taken_this_nxt;
+  logic                    taken_later_r;
+  logic                    taken_later_nxt;
+  logic [             1:0] ending_r;
+  logic [             1:0] ending_nxt;
 
   logic                    cnt_regressed_r;
   logic                    cnt_accepted_r;
@@ -254,6 +263,26 @@ module gtw_wm_tracker
     end
   end
 
+  // Follow each taken watermark to the end of the first pass that reads its new value: this pass
+  // when the scan has not reached its source yet, otherwise the next one. A fold cannot raise the
+  // minimum of a pass that has already read the old value. The minimum of a pass reaches the
+  // effective watermark two cycles after the read of the last source.
+  always_comb begin
+    taken_this_nxt  = taken_this_r || (upd_accept && (pick_source_r > scan_ptr_r));
+    taken_later_nxt = taken_later_r || (upd_accept && (pick_source_r <= scan_ptr_r));
+    ending_nxt      = {ending_r[0], 1'b0};
+    if (scan_ptr_r == LAST_SOURCE) begin
+      ending_nxt[0]   = taken_this_r;
+      taken_this_nxt  = taken_later_nxt;
+      taken_later_nxt = 1'b0;
+    end
+    if (i_restart) begin
+      taken_this_nxt  = 1'b0;
+      taken_later_nxt = 1'b0;
+      ending_nxt      = '0;
+    end
+  end
+
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,6 +296,9 @@ module gtw_wm_tracker
       pass_done_r <= 1'b0;
       pass_found_r <= 1'b0;
       eff_wm_r <= '0;
+      taken_this_r <= 1'b0;
+      taken_later_r <= 1'b0;
+      ending_r <= '0;
       active_r <= '1;
       cnt_regressed_r <= 1'b0;
       cnt_accepted_r <= 1'b0;
@@ -281,6 +313,9 @@ module gtw_wm_tracker
       pass_done_r <= pass_done_nxt && !i_restart;
       pass_found_r <= pass_found_nxt;
       eff_wm_r <= eff_wm_nxt;
+      taken_this_r <= taken_this_nxt;
+      taken_later_r <= taken_later_nxt;
+      ending_r <= ending_nxt;
       active_r <= active_nxt;
       cnt_regressed_r <= upd_regress && !i_restart;
       cnt_accepted_r <= upd_accept && !i_restart;
@@ -314,6 +349,7 @@ module gtw_wm_tracker
   end
 
   assign o_eff_wm = eff_wm_r;
+  assign o_busy = (|i_wm_valid) || pick_valid_r || taken_this_r || taken_later_r || (|ending_r);
   assign o_source_active = active_r & i_source_enable;
   assign o_cnt_regressed = cnt_regressed_r;
   assign o_cnt_accepted = cnt_accepted_r;
