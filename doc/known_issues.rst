@@ -121,38 +121,3 @@ Features not built
   companion block that passes both ingest streams on, beat for beat, with
   duplicate clicks removed or marked. It is the last companion block of the
   family, and no specification, RTL or test of it exists in this release.
-
-Failing tests
--------------
-
-- ``top:drain_corrections_held`` STATUS.IDLE, and after a drain
-  DRAIN_DONE, read set while late, early or spill corrections still wait in
-  the correction ring or on their way to the output, because the ring's busy
-  signal covers only its staging buffers. With the output held, you can
-  then read an idle block whose conservation sums do not hold yet, and an
-  enable from idle starts a new run ahead of the old run's corrections.
-- ``top:drain_random`` fails in its rounds that drain with corrections
-  waiting behind a slow output (round 14 of 60 at its seed), for the reason
-  above. Its other rounds pass.
-- ``top:drain_watermark_in_flight`` A drain written while the watermark
-  tracker is still taking a watermark accepted before the disable can set
-  DRAIN_DONE before the close that this watermark causes. The close follows
-  up to about 90 cycles later, so CUR_WINDOW moves and a window-end record
-  leaves after DRAIN_DONE. The drain waits for records in the ports, lanes,
-  queues, crossbar and banks, but not for the effective watermark to follow
-  the tracker's table. In the test, disables 0 to 70 cycles after the
-  watermark beats fail and those at 100 and 200 cycles pass. The engine and
-  the counter share the fault through window control.
-- ``hh:drain_watermark_in_flight`` The same fault in the engine: disables
-  0 to 70 cycles after the watermark beats leave pane 0 current at
-  DRAIN_DONE, and its report finishes after it.
-- ``du:drain_watermark_in_flight`` The same fault in the counter, whose
-  watermarks pass the user hash first: disables 0 to 100 cycles after the
-  watermark beats leave window 0 current at DRAIN_DONE, and its window-end
-  record leaves after it.
-- ``hh:drain_random`` fails in its rounds that disable just after a closing
-  watermark (rounds 17, 60, 71 and 91 of 120 at its seed), for the reason
-  above. Its other rounds pass.
-- ``du:drain_random`` fails in its rounds that disable just after a closing
-  watermark (rounds 3, 4, 14, 16 and 79 of 100 at its seed), for the reason
-  above. Its other rounds pass.

@@ -8,14 +8,12 @@ AXI4-Stream output. Windows close on a watermark rule. Software sees the block
 through AXI4-Lite registers. The design is SystemVerilog for one 333 MHz clock
 on ASAP7.
 
-This is release 1.2.1. It keeps the three blocks of release 1.2, Gigha-TWA,
-the heavy-hitter engine and the distinct-user counter (see
-[Distinct-user counter](#distinct-user-counter)), and mends the drain, the
-status after reset and the window boundaries near the top of the time range
-in the window control that all three share (see
-[Changes in release 1.2.1](#changes-in-release-121)). Each companion block
-reuses Gigha-TWA's ingest, queue, crossbar, watermark and window units and
-works without the others. The time-decayed duplicate-click filter, an
+This is release 1.2.2. It holds three blocks: Gigha-TWA, the heavy-hitter
+engine and the distinct-user counter (see [Distinct-user
+counter](#distinct-user-counter)). Each companion block reuses Gigha-TWA's
+ingest, queue, crossbar, watermark and window units and works without the
+others. The changes since release 1.2 are listed under [Changes since release
+1.2](#changes-since-release-12). The time-decayed duplicate-click filter, an
 in-line companion block that passes both ingest streams on with duplicate
 clicks removed or marked, is not built in this release and is listed among
 the known issues.
@@ -234,7 +232,7 @@ step. Known issues are listed in `doc/known_issues.rst`.
 
 ## Results
 
-Figures from the runs of the named make targets on release 1.2.1.
+Figures from the runs of the named make targets on release 1.2.2.
 
 ### Gigha-TWA
 
@@ -372,45 +370,27 @@ counter synthesizes to 90,128 cells and 16 macros.
 |---|---|---|---|
 | Proof and cover tasks of the three blocks | all pass | 54 of 54 (22 of Gigha-TWA, 13 of the engine, 19 of the counter), 1,131 s on 8 cores beside the coverage step | `make formal` |
 
-## Changes in release 1.2.1
+## Changes since release 1.2
 
-- A drain judges the open windows again before every close, so events that
-  a pending force-close lets into a table after the drain request are
-  closed and written too. Before, such events stayed in their table and
-  DRAIN_DONE rose with IDLE low. `top:drain_pending_close`,
-  `du:drain_pending_close` and `hh:drain_pending_close` sweep a drain over
-  the flush in front of such a close. The engine already repeated its drain
-  while a slot held data, so its test passed before the change as well.
-- STATUS.INIT_DONE comes from window control and rises in the cycle in
-  which both tables open, together with IDLE, so no read shows INIT_DONE
-  with a clearing table or with IDLE low. `top:status_after_clear`,
-  `hh:status_after_clear` and `du:status_after_clear` read STATUS in every
-  cycle around the end of the clear.
+- A drain judges the open windows before every close, so events that a
+  pending force-close lets into a table after the drain request are closed
+  and written too.
+- A drain waits until the effective watermark has been formed from every
+  watermark accepted before the disable, so a close that such a watermark
+  causes comes before DRAIN_DONE, in all three blocks.
+- In Gigha-TWA, IDLE and DRAIN_DONE stay low until the output has taken
+  every result and correction. The correction ring and the output merger
+  report busy for this, and the end of a drain waits for them while its
+  steps do not.
+- STATUS.INIT_DONE rises in the cycle in which both tables open, together
+  with IDLE and the table states.
 - Window boundaries, close thresholds and the sums added ahead for a close
-  saturate at 2^48 - 1. A drain near the top of the time range can leave
-  boundaries past 2^48, which used to wrap and stop the simulation on a
-  window-control assertion. `top:drain_top_of_range`,
-  `hh:drain_top_of_range` and `du:drain_top_of_range` test it.
-- The counter's register bank loads its stage 1 registers in every cycle,
-  which takes their enables off the crossbar valid that selects the RAM read
-  address. Its worst netlist endpoint before buffering had fallen to
-  -173.4 ps with the window-control change.
+  saturate at 2^48 - 1.
+- The counter's register bank loads its stage 1 registers in every cycle.
 - The specifications state the ingest TREADY cycles around an enable and a
   disable, the beats a port still takes after a lane stops, the watermark
   rate, the tick rule while disabled, same-source watermarks on several
   lanes, the saturation of the windows covered, bits outside register
-  fields, and the order of enable refusals.
+  fields, the order of enable refusals, and what a drain and IDLE wait for.
 - Global routing of Gigha-TWA's reduced-size layout takes half of the M5
-  capacity over the macros. With the netlist of this release, detailed
-  routing otherwise left five end-of-line violations on M5 over the macro
-  rows, which a second detailed routing call did not clear.
-- `top:drain_random`, `hh:drain_random` and `du:drain_random` drain at
-  random moments of random runs. They and three directed tests fail on two
-  faults that are listed in `doc/known_issues.rst`. In Gigha-TWA, IDLE and
-  DRAIN_DONE can read set while corrections still wait in the correction
-  ring (`top:drain_corrections_held`). In all three blocks, a drain written
-  while a closing watermark is still being taken can set DRAIN_DONE before
-  that close (`top:drain_watermark_in_flight`,
-  `hh:drain_watermark_in_flight`, `du:drain_watermark_in_flight`).
-- Every synthesis and layout figure above was measured again on this
-  release.
+  routing capacity over the macros.
