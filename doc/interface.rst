@@ -518,7 +518,9 @@ Bits   Name           Description
 A record is inside the block from its acceptance until the output has taken
 it, so IDLE stays low while a result or correction waits in the correction
 ring, its staging buffers or the output stage. A watermark is inside until
-the effective watermark has been formed from it. REFUSE clears on an
+the effective watermark has been formed from it. A record that the block
+rejects or drops, and a watermark that is ignored or regressed, leave the
+block where they are dropped. REFUSE clears on an
 accepted enable. After reset, INIT_DONE, IDLE and both table states change
 in the same cycle, so no read shows INIT_DONE with a clearing table.
 

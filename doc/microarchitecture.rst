@@ -250,12 +250,15 @@ it in its lane FIFO.
 
 ``o_busy`` is high while a lane FIFO holds a watermark, one is in the pick
 register, or a stored watermark has not yet reached ``o_eff_wm``. A watermark
-stored before the scan reads its source is read by the current pass, and one
-stored to a source already read waits for the next pass. Two flags follow
-these two cases, and a two-stage shift follows the pass result from the read
-of the last source to ``o_eff_wm``. ``o_busy`` therefore falls in the cycle
-in which ``o_eff_wm`` has been formed from every watermark taken. The
-watermark rule and the drain see the new value in the next cycle.
+stored before the scan reads its source is read by the current pass. One
+stored in the cycle in which the scan reads its source, or after, waits for
+the next pass. Two flags follow these two cases and clear at the read of the
+last source, whether or not that pass found an active source, and a
+three-stage shift follows the pass result from there. ``o_busy`` therefore
+falls in the cycle after the one in which ``o_eff_wm`` has been formed from
+every watermark taken, when window control's registered compares already
+hold the new value. A watermark that is ignored or regressed leaves the
+tracker when it is judged.
 
 Window control (``gtw_window_ctrl``)
 ------------------------------------
@@ -290,27 +293,30 @@ their geometry. ``o_idle`` is registered. It is low while the tables clear
 and can rise in the cycle they open.
 
 A drain request (``i_drain_req``) arrives only while the block is disabled,
-and the drain then runs in steps. A step waits until both tables are open,
-no flush, load or skip runs and ``i_pipeline_busy`` is low, and then for two
-more quiet cycles. ``i_pipeline_busy`` covers every record that can still
-reach a table and the watermark tracker, so a close that a watermark
-accepted before the disable causes is taken before the step. A step closes
-the current window if either table holds data (the live bit or a busy flag
-of its parity). Otherwise it waits until ``i_output_busy`` is low as well,
-and then ends the drain and raises ``o_drain_done``. ``i_output_busy``
-covers the records on their way out (in Gigha-TWA, the correction ring and
-the output merger), which no longer change a window, so a drain step does
-not wait for them. ``o_idle`` needs both busy inputs low. In Gigha-TWA,
-``i_pipeline_busy`` is the OR of the ports', classifiers' and tracker's busy,
-the parity busy flags and the banks' spill valids, and ``i_output_busy`` the
-OR of the ring's and merger's busy. The engine ties ``i_output_busy`` low,
-because its reporter reports done only after the output has taken the
-report-end record. The drain keeps no windows from the request, so
-records that a pending close lets into a table after the request are
-drained too. Nothing enters a disabled block and each flush removes data
-(in the engine, the slot of the oldest pane), so the drain ends. In
-Gigha-TWA and the distinct-user counter it closes at most two windows once
-the last record has landed. An accepted enable ends a drain.
+and the drain then runs in steps. A step waits until both tables are open, no
+flush, load or skip runs and ``i_pipeline_busy`` is low, and then for two more
+quiet cycles. ``i_pipeline_busy`` covers every record that can still reach a
+table and the watermark tracker, so a close that a watermark accepted before
+the disable causes is taken before the step. A step closes the current window
+if either table holds data (the live bit or a busy flag of its parity).
+Otherwise it ends the drain and raises ``o_drain_done`` in the first cycle in
+which ``i_output_busy`` is low as well. Every condition of the step is judged
+again in each cycle of that wait, so a close that a source timeout causes
+meanwhile is taken, and the drain steps on after its flush. ``i_output_busy``
+covers the records on their way out (in Gigha-TWA, the correction ring and the
+output merger), which no longer change a window, so a drain step does not wait
+for them. ``o_idle`` needs both busy inputs low and no close or skip starting.
+In Gigha-TWA, ``i_pipeline_busy`` is the OR of the ports', classifiers' and
+tracker's busy, the parity busy flags and the banks' spill valids, and
+``i_output_busy`` the OR of the ring's and merger's busy. The engine's
+``i_pipeline_busy`` is the OR of the ports', classifiers' and tracker's busy
+and the parity busy flags. It ties ``i_output_busy`` low, because its reporter
+reports done only after the output has taken the report-end record. The drain
+keeps no windows from the request, so records that a pending close lets into a
+table after the request are drained too. Nothing enters a disabled block and
+each flush removes data (in the engine, the slot of the oldest pane), so the
+drain ends. In Gigha-TWA and the distinct-user counter it closes at most two
+windows once the last record has landed. An accepted enable ends a drain.
 
 Every boundary, the close thresholds and the sums added ahead for a close
 are formed by one 48-bit add whose carry selects all ones. A boundary that
@@ -526,7 +532,8 @@ the lower entries down, one key per cycle. Once the last probe has been
 issued, the reporter starts the slot clear of pane ``c-P+1`` if its
 has-data flag is set. Once the last result has been sorted, it writes the
 first ``K`` entries as result records and then the report-end record. When
-both the records and the clear have finished, it pulses ``o_done``.
+the output has taken the report-end record and the clear has finished, it
+pulses ``o_done``.
 
 On ``i_start`` with ``i_scan`` low (a skip), it writes one report-end record
 with the skip flag and pulses ``o_done``.
@@ -583,8 +590,9 @@ inputs are tied low.
 Window control sees the OR of the banks' has-data flags per parity as
 ``i_table_live``, the queues', crossbar's and banks' parity busy flags as
 ``i_parity_busy``, and the ports, user hashes and classifiers as well in
-``i_pipeline_busy``, together with the watermark tracker's busy, so a skip
-never overtakes a straggler and a drain waits for every record inside.
+``i_pipeline_busy``, together with the watermark tracker's busy. A skip
+waits for the parity busy flags and the live bits, so it never overtakes a
+straggler, and a drain waits for every record inside.
 ``i_output_busy`` is tied low, because the estimator reports done only after
 the output has taken its window-end record. Its flush command starts the estimator, the
 estimator's done releases the parity, and its ownership flags hand each

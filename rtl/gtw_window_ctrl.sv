@@ -516,7 +516,7 @@ module gtw_window_ctrl
   always_comb begin
     freeze_nxt = (skip_state_nxt == SKIP_FREEZE) || (skip_state_nxt == SKIP_CHECK) || (load_state_nxt != LOAD_IDLE);
     idle_nxt = (both_open || opening) && (i_table_live == '0) && !i_pipeline_busy && !i_output_busy && !flush_busy_r
-        && !close_cause && (skip_state_r == SKIP_IDLE) && !i_enable_set && !i_drain_req;
+        && !close_cause && !skip_start && (skip_state_r == SKIP_IDLE) && !i_enable_set && !i_drain_req;
   end
 
   // Control registers

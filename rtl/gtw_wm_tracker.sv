@@ -105,8 +105,8 @@ module gtw_wm_tracker
   logic                    taken_this_nxt;
   logic                    taken_later_r;
   logic                    taken_later_nxt;
-  logic [             1:0] ending_r;
-  logic [             1:0] ending_nxt;
+  logic [             2:0] ending_r;
+  logic [             2:0] ending_nxt;
 
   logic                    cnt_regressed_r;
   logic                    cnt_accepted_r;
@@ -266,11 +266,12 @@ module gtw_wm_tracker
   // Follow each taken watermark to the end of the first pass that reads its new value: this pass
   // when the scan has not reached its source yet, otherwise the next one. A fold cannot raise the
   // minimum of a pass that has already read the old value. The minimum of a pass reaches the
-  // effective watermark two cycles after the read of the last source.
+  // effective watermark two cycles after the read of the last source, and busy holds one cycle
+  // more, so that window control's registered compares have seen the new value when it falls.
   always_comb begin
     taken_this_nxt  = taken_this_r || (upd_accept && (pick_source_r > scan_ptr_r));
     taken_later_nxt = taken_later_r || (upd_accept && (pick_source_r <= scan_ptr_r));
-    ending_nxt      = {ending_r[0], 1'b0};
+    ending_nxt      = {ending_r[1:0], 1'b0};
     if (scan_ptr_r == LAST_SOURCE) begin
       ending_nxt[0]   = taken_this_r;
       taken_this_nxt  = taken_later_nxt;
