@@ -583,3 +583,174 @@ Review of the detailed design
      - minor
      - The counter's specification has its own port table.
      - none needed (text)
+
+Review of the drain and status change
+-------------------------------------
+
+The change that holds IDLE and DRAIN_DONE until the correction ring and the
+output merger are empty, and that keeps drain steps and IDLE waiting for the
+watermark tracker, was reviewed after its RTL had been written. The review
+used the requirements and the changed text of the three interface
+specifications and of the microarchitecture, and worked each case cycle by
+cycle against the timing stated there. These cases held:
+
+* A drain with 40 late corrections held in the ring by a held output and
+  data in the current window. The drain closes and flushes the window once
+  the output moves, sets DRAIN_DONE only after the last correction has left
+  the port, and the conservation sums hold when IDLE is read set.
+* A drain written while a watermark that completes the close of the current
+  window is still in the tracker. The close is taken first, with one cycle
+  to spare, because window control sees the new value one cycle after the
+  busy falls and the step waits two quiet cycles.
+* A watermark that completes a close while the previous flush runs, followed
+  by a disable and a drain. The pending close and its flush come before the
+  drain judges the windows.
+* Watermarks from 64 sources streaming while the block is enabled. IDLE
+  stays low, but nothing that runs while the block is enabled reads it, and
+  after a disable the tracker's busy falls within about 200 cycles.
+* A disabled block with the output stalled for good. IDLE and DRAIN_DONE
+  stay low, configuration writes get SLVERR and an enable resumes, as
+  specified, until the output moves or a reset.
+* The engine's report with the output held. The report, the drain and IDLE
+  wait for the output, provided the reporter's done comes as DS7 asks.
+* The counter's flush with export and the output held. The estimator's done
+  follows its window-end record out of the port, so tying ``i_output_busy``
+  low is safe there.
+* A spill staged while a drain step closes its window. The window of a
+  parity changes only at its release, which comes after a flush of at least
+  16 keys.
+* The first IDLE after reset. The new busy terms are all empty after reset,
+  so IDLE still rises with INIT_DONE.
+
+The rows below broke, or could not be verified from the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DS1
+     - WINDOW_LEN 1,000, ORIGIN 0, LATENESS 0, only source 0 enabled,
+       windows 0 and 1 empty and source 0 at 500. A watermark of 1,000 from
+       source 0 is accepted just before a disable. The tracker's busy falls
+       in cycle X, window control compares the new value in X+1, and table 0
+       reads draining from X+2. ``o_idle`` is registered from the busy inputs
+       and the table states alone, so IDLE reads set in X+1 and X+2 and then
+       clear for the empty flush. An enable accepted in those cycles is an
+       enable from idle that meets the close, and no text says whether the
+       load or the close wins. A configuration write sent after a STATUS
+       read that showed IDLE gets SLVERR if it lands in the flush. A skip
+       earned in the same way opens the same gap.
+     - moderate
+     - open
+     - open
+   * - DS2
+     - WINDOW_LEN 1,000, ORIGIN 0, LATENESS 0, sources 0 and 1 at 2,500 and
+       1,500, TICK_PERIOD 16, IDLE_TIMEOUT 245, windows 1 and 2 empty, and
+       40 late corrections held by the output. Source 1's last watermark is
+       taken in cycle 0, then the disable and the drain follow. The last step
+       finds no data and waits for ``i_output_busy``. The output is released
+       at cycle 3,960 and the ring is empty at about 4,000. Source 1 times
+       out at about 3,925, and at a scan phase that raises the effective
+       watermark to 2,500 at about 3,990, window 1 closes and its flush of
+       about 20 cycles is still running when ``i_output_busy`` falls. The
+       text says the step then ends the drain, and not that it checks the
+       tables, flushes and ``i_pipeline_busy`` again, so DRAIN_DONE can
+       rise with a table flushing and window 1's window-end record to come.
+       A held output now makes this wait last as long as the output stays
+       held.
+     - moderate
+     - open
+     - open
+   * - DS3
+     - The same window settings with sources 0 and 1 at 2,500 and 900,
+       TICK_PERIOD 16, IDLE_TIMEOUT 200 and data in window 0. Source 1's
+       last watermark is taken in cycle 0. The drain closes window 0 and
+       sets DRAIN_DONE at about cycle 2,200 with windows 1 and 2 empty.
+       Source 1 times out at about 3,200, the effective watermark becomes
+       2,500 and window 1 closes. Its window-end record leaves after
+       DRAIN_DONE, CUR_WINDOW moves to 2, and IDLE is clear for about 20
+       cycles while DRAIN_DONE stays set. A timeout up to about 130 cycles
+       before the last step does the same, because the tracker's busy
+       follows stored watermarks and not timeouts. The specification says
+       the block is idle at DRAIN_DONE and not that a timeout can still
+       close or skip empty windows after it, and the counter's test plan
+       expects IDLE with every read of DRAIN_DONE.
+     - minor
+     - open
+     - open
+   * - DS4
+     - 64 sources, WINDOW_LEN 1,000, ORIGIN 0, LATENESS 0, windows 0 and 1
+       empty. Source 17 holds the minimum at 900 and every other source is
+       at 2,000 or more. The watermark of 1,100 that completes the close of
+       window 0 is stored in the cycle in which the scan reads source 17.
+       The tracker text covers a store before the scan reads its source
+       (this pass) and a store to a source already read (next pass), but
+       not a store in the cycle of the read. If that read returns 900 and
+       the store sets the flag of this pass, the busy falls at the end of a
+       pass that kept 900, and a drain can set DRAIN_DONE about 64 cycles
+       before the next pass closes window 0.
+     - moderate
+     - open
+     - open
+   * - DS5
+     - The STATUS paragraph keeps a record inside until the output has taken
+       it, and a watermark until the effective watermark has been formed
+       from it. Read as written, a watermark of 4,000 for a source stored at
+       5,000 (counted in WM_REGRESSED), a watermark from a disabled source,
+       a rejected record and a correction dropped at a full staging buffer
+       never leave, so IDLE would never rise. A stored watermark whose
+       source times out before the scan reads it (TICK_PERIOD 1,
+       IDLE_TIMEOUT 1) is never in the minimum either, and with no other
+       source active the pass does not write ``o_eff_wm`` at all. The
+       tracker text does not say that its flags clear at the end of such a
+       pass, which the drain and IDLE need.
+     - minor
+     - open
+     - open
+   * - DS6
+     - IDLE now needs the tracker's busy low, which covers the lane FIFOs,
+       the pick register and every stored watermark, and a disabled block
+       takes no record. An enable from idle therefore never finds a
+       watermark inside. The last bullet of the specification's Watermarks
+       section (such a watermark is taken before or after the restart) and
+       the tracker's handling of a pick through ``i_restart`` can no longer
+       happen at the top level. By the same reading, the engine's
+       conservation cover task can no longer reach its cover of a watermark
+       in the tracker at a restart, so that task fails.
+     - minor
+     - open
+     - open
+   * - DS7
+     - Engine disabled with ``P`` 1, data only in the slot of pane 7, no key
+       at ``T`` and the output held. The drain closes pane 7, and its report
+       writes only the report-end record while the slot clear runs. The
+       engine ties ``i_output_busy`` low because its reporter reports done
+       only after the output has taken the report-end record, but the
+       reporter's section says only that it pulses ``o_done`` when the
+       records and the clear have finished. If that pulse follows the load
+       of the output register, the next step finds no slot with data and
+       DRAIN_DONE and IDLE rise with the record still waiting. Unlike the
+       counter's, the engine's interface specification says this only for a
+       skip (in its Skip-ahead section), not for a report.
+     - minor
+     - open
+     - open
+   * - DS8
+     - The counter's notes say that the tracker's busy joins
+       ``i_pipeline_busy`` so that a skip never overtakes a straggler,
+       while window control's skip text names only records of either parity
+       in flight. If the skip waited for ``i_pipeline_busy``, 64 sources that
+       each send a watermark every 1,000 cycles in turn would keep the
+       tracker busy at all times, no skip would be taken, and after a gap
+       of many windows the empty windows would close one at a time while the
+       new events are early. The engine's section does not list the terms of
+       ``i_pipeline_busy`` at all, so the tracker's busy in it cannot be
+       checked there.
+     - minor
+     - open
+     - open
