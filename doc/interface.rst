@@ -497,7 +497,9 @@ a table. Records that the close releases, such as events that waited in a
 lane for a table, count among them. When neither the current nor the next window holds
 data and the output has taken every record of the block, corrections
 included, the block sets STATUS.DRAIN_DONE and is idle. An enable accepted
-while a drain runs resumes and ends the drain, and DRAIN_DONE stays low.
+while a drain runs resumes and ends the drain, and DRAIN_DONE stays low. The
+drain waits for watermarks already taken, not for source timeouts, so a
+timeout that falls due after DRAIN_DONE can still close or skip a window.
 
 STATUS
 ~~~~~~
