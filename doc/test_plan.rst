@@ -141,6 +141,15 @@ Corner cases
        IDLE low, CUR_WINDOW 2 and nothing out while held, then window 0's
        empty window-end record first and STATUS 0x0D once released
      - ``top:drain_output_held``
+   * - Window control with ``i_output_busy`` high in random stretches of 1
+       to 600 cycles and held over drains, flushes and idle periods:
+       ``o_drain_done`` rises only after a cycle with ``i_output_busy``,
+       ``i_pipeline_busy`` and both live bits low, ``o_idle`` only after a
+       cycle with ``i_output_busy`` low, and a drain behind a held output
+       closes every window that holds data, closes no other and ends within
+       two cycles of the output's fall
+     - ``unit:window_ctrl`` (each check must meet its case with the output
+       held and with random stretches)
    * - STATUS read back to back from six read phases around the end of the
        table clear after reset: 0xF0 before INIT_DONE and 0x05 from the
        first read with it, never INIT_DONE with a clearing table or with

@@ -13,6 +13,9 @@ module tb_window_ctrl;
   localparam int unsigned FLUSH_BOUND = 4;
   localparam int unsigned INIT_CYCLES = 60;
   localparam longint unsigned RANGE_END = 64'd1 << TIME_W;
+  // A drain step and IDLE are held while only the output is busy, so both follow its fall at once
+  localparam int unsigned OUTPUT_RELEASE_BOUND = 2;
+  localparam int unsigned OUTPUT_HOLD_CYCLES = 300;
 
   logic                                  clk;
   logic                                  rst_n;
@@ -30,6 +33,7 @@ module tb_window_ctrl;
   logic    [          1:0]               table_live;
   logic    [          1:0]               parity_busy;
   logic                                  pipeline_busy;
+  logic                                  output_busy;
   bounds_t                               bounds;
   logic    [          1:0]               table_open;
   logic    [          1:0][         1:0] table_state;
@@ -69,6 +73,7 @@ module tb_window_ctrl;
       .i_table_live           (table_live),
       .i_parity_busy          (parity_busy),
       .i_pipeline_busy        (pipeline_busy),
+      .i_output_busy          (output_busy),
       .o_bounds               (bounds),
       .o_table_open           (table_open),
       .o_table_state          (table_state),
@@ -91,6 +96,13 @@ module tb_window_ctrl;
       .o_cnt_force            (cnt_force),
       .o_cnt_skip             (cnt_skip)
   );
+
+  // Modes of the output-busy model
+  typedef enum int unsigned {
+    OUTPUT_QUIET,
+    OUTPUT_RANDOM,
+    OUTPUT_HELD
+  } output_mode_e;
 
   // Records between a lane and a table, tagged with their window
   typedef struct {
@@ -167,6 +179,27 @@ module tb_window_ctrl;
   bit                                            prev_drain_done;
   int unsigned                                   busy_drains;
   int unsigned                                   busy_drain_latency_max;
+
+  // Output busy model and its checks
+  output_mode_e                                  output_mode;
+  int unsigned                                   output_stretch;
+  int unsigned                                   output_stretches;
+  int unsigned                                   output_long_stretches;
+  bit                                            output_next;
+  bit                                            drain_end_ok;
+  bit                                            prev_output_busy;
+  output_mode_e                                  output_busy_mode;
+  output_mode_e                                  prev_output_mode;
+  bit                                            prev_idle;
+  int unsigned                                   drain_ends_checked;
+  int unsigned                                   drain_ends_behind_output        [3];
+  int unsigned                                   drain_held_by_output            [3];
+  int unsigned                                   drain_closes_behind_output;
+  int unsigned                                   idle_checked;
+  int unsigned                                   idle_behind_output              [3];
+  int unsigned                                   idle_held_by_output             [3];
+  int unsigned                                   output_held_drains;
+  int unsigned                                   output_random_drains;
 
   initial begin
     clk = 1'b0;
@@ -420,7 +453,38 @@ module tb_window_ctrl;
     if (drain_done && !prev_drain_done && pipeline_busy) begin
       fail("drain done while the pipeline was busy");
     end
+
+    // A drain ends only after a cycle with the output, the pipeline and both tables quiet
+    if (drain_done && !prev_drain_done) begin
+      drain_ends_checked++;
+      if (!drain_end_ok) begin
+        fail($sformatf("drain done after a cycle with output busy %b, pipeline busy %b, tables live %b",
+                       output_busy, pipeline_busy, table_live));
+      end
+      if (prev_output_busy) begin
+        drain_ends_behind_output[prev_output_mode]++;
+      end
+    end
     prev_drain_done = drain_done;
+
+    // Idle only after a cycle with the output quiet
+    if (idle) begin
+      idle_checked++;
+      if (output_busy) begin
+        fail("idle after a cycle with the output busy");
+      end
+    end
+    if (idle && !prev_idle && prev_output_busy) begin
+      idle_behind_output[prev_output_mode]++;
+    end
+    prev_idle = idle;
+    prev_output_busy = output_busy;
+    prev_output_mode = output_busy_mode;
+
+    // A close while the output is busy shows that the drain steps went on
+    if (cnt_closed && output_busy && drain_open) begin
+      drain_closes_behind_output++;
+    end
 
     // Boundaries against the configuration, always complete while ingest is open
     if (loaded && (!freeze || ingest_open)) begin
@@ -592,6 +656,8 @@ module tb_window_ctrl;
     flight_t record;
     int unsigned selector;
     bit parity;
+    bit active;
+    bit pipeline_drive;
 
     // Scanner done
     prev_flush_done = 1'b0;
@@ -662,9 +728,38 @@ module tb_window_ctrl;
       restarts++;
     end
 
+    // Start output stretches while records or flushes are about, most often as a flush ends
+    active = extra_busy || live[0] || live[1] || (flights.size() != 0) || (pending.size() != 0)
+        || (enq_requests.size() != 0) || scan_busy || prev_flush_done;
+    if (output_stretch != 0) begin
+      output_stretch--;
+    end
+    if (output_mode == OUTPUT_RANDOM && output_stretch == 0 && active
+        && $urandom_range(99) < (prev_flush_done ? 60 : 2)) begin
+      output_stretch = ($urandom_range(99) < 40) ? $urandom_range(600, 20) : $urandom_range(8, 1);
+      output_stretches++;
+      if (output_stretch >= 20) begin
+        output_long_stretches++;
+      end
+    end
+    if (output_mode == OUTPUT_QUIET) begin
+      output_stretch = 0;
+    end
+    output_next = (output_mode == OUTPUT_HELD) || (output_stretch != 0);
+    pipeline_drive = extra_busy || (flights.size() != 0) || (pending.size() != 0) || (enq_requests.size() != 0);
+
+    // Judge a drain end at the next edge by the bench's own rule
+    drain_end_ok = !output_next && !pipeline_drive && !live[0] && !live[1];
+    if (drain_open && !drain_done && output_next && !pipeline_drive && !live[0] && !live[1] && !scan_busy
+        && table_open == 2'b11) begin
+      drain_held_by_output[output_mode]++;
+    end
+
     parity_busy <= {flights_of(1'b1), flights_of(1'b0)};
     table_live <= {live[1], live[0]};
-    pipeline_busy <= extra_busy || (flights.size() != 0) || (pending.size() != 0) || (enq_requests.size() != 0);
+    pipeline_busy <= pipeline_drive;
+    output_busy <= output_next;
+    output_busy_mode = output_mode;
   endtask
 
   function automatic bit flights_of(input bit parity);
@@ -702,6 +797,9 @@ module tb_window_ctrl;
     // Idle needs both tables empty, no flush and nothing in the pipeline; a boundary load may run
     prev_idle_ok = !live[0] && !live[1] && !extra_busy && (flights.size() == 0)
         && (pending.size() == 0) && (enq_requests.size() == 0) && !scan_busy;
+    if (rst_n && prev_idle_ok && output_next && table_open == 2'b11 && !freeze) begin
+      idle_held_by_output[output_mode]++;
+    end
 
     // Decide a load on enable the way the registers see it
     if (rst_n && enable_set) begin
@@ -1201,6 +1299,221 @@ module tb_window_ctrl;
     wait_until_open();
   endtask
 
+  // Hold the output busy for a while with every table empty, then check that idle follows its fall
+  task automatic hold_idle_behind_output(input string what);
+    int unsigned count;
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11 || flights.size() != 0 || pending.size() != 0) begin
+      fail($sformatf("%s: tables not empty and open before the hold", what));
+    end
+    for (count = 0; count < OUTPUT_HOLD_CYCLES; count++) begin
+      if (idle && count > OUTPUT_RELEASE_BOUND) begin
+        fail($sformatf("%s: idle %0d cycles into the output hold", what, count));
+        break;
+      end
+      step_cycles(1);
+    end
+    output_mode = OUTPUT_QUIET;
+    for (count = 0; !idle; count++) begin
+      if (count > OUTPUT_RELEASE_BOUND) begin
+        fail($sformatf("%s: idle not back %0d cycles after the output went quiet", what, count));
+        break;
+      end
+      step_cycles(1);
+    end
+  endtask
+
+  // Drain with the output busy from before the request. With a release of -1 the output stays busy
+  // until every close and flush is done and long after, otherwise it falls that many cycles after
+  // the request.
+  task automatic run_drain_output_held(input int unsigned cur_records, input int unsigned next_records,
+                                       input int release_after);
+    int unsigned closes_before;
+    int unsigned scans_before;
+    int unsigned expected_closes;
+    int unsigned count;
+    longint unsigned window;
+    string what;
+    what = $sformatf("drain of %0d and %0d records, %s", cur_records, next_records,
+                     (release_after < 0) ? "output held past the last flush" :
+                     $sformatf("output released %0d cycles after the request", release_after));
+    // The step closes the current window while either holds data, so data in the next one costs two
+    expected_closes = (next_records != 0) ? 2 : (cur_records != 0) ? 1 : 0;
+    closes_before = closes;
+    scans_before = flushes_scan;
+    window = abs_index;
+
+    // Raise the output busy, disable and request the drain
+    output_mode = OUTPUT_HELD;
+    enqueue(0, cur_records);
+    enqueue(1, next_records);
+    enable = 1'b0;
+    step_cycles(2);
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    step_cycles(1);
+    drain_req = 1'b0;
+
+    if (release_after < 0) begin
+      // Steps go on behind the busy output until no table holds data
+      for (count = 0;
+           closes - closes_before < expected_closes || scan_busy || table_open != 2'b11 || live[0] || live[1]
+           || flights.size() != 0 || pending.size() != 0 || enq_requests.size() != 0;
+           count++) begin
+        if (drain_done || count > 5000) begin
+          fail($sformatf("%s: %0d closes behind the busy output, done %b", what, closes - closes_before,
+                         drain_done));
+          break;
+        end
+        step_cycles(1);
+      end
+
+      // Then the drain neither ends nor closes an empty window while the output stays busy
+      for (count = 0; count < OUTPUT_HOLD_CYCLES; count++) begin
+        if (drain_done || idle || abs_index != window + expected_closes) begin
+          fail($sformatf("%s: done %b, idle %b, window %0d with the output busy and the tables empty", what,
+                         drain_done, idle, abs_index));
+          break;
+        end
+        step_cycles(1);
+      end
+    end else begin
+      for (count = 0; count < release_after; count++) begin
+        if (drain_done) begin
+          fail($sformatf("%s: done with the output busy", what));
+          break;
+        end
+        step_cycles(1);
+      end
+    end
+
+    // The drain ends once the output falls
+    output_mode = OUTPUT_QUIET;
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000 || (release_after < 0 && count > OUTPUT_RELEASE_BOUND)) begin
+        fail($sformatf("%s: not done %0d cycles after the output went quiet", what, count));
+        break;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+    if (closes - closes_before != expected_closes || flushes_scan - scans_before != expected_closes) begin
+      fail($sformatf("%s: %0d closes and %0d flushes, expected %0d", what, closes - closes_before,
+                     flushes_scan - scans_before, expected_closes));
+    end
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
+      fail($sformatf("%s: done with a table live or not released", what));
+    end
+    expect_index(window + expected_closes, what);
+    step_cycles(2);
+    if (!idle) begin
+      fail($sformatf("%s: not idle after the drain", what));
+    end
+    output_held_drains++;
+    pulse_enable();
+    wait_until_open();
+  endtask
+
+  // Drain with random output stretches, one of them starting with the request as if the last records
+  // of a flush were still on their way out
+  task automatic run_drain_output_random(input int unsigned cur_records, input int unsigned next_records,
+                                         input int unsigned stretch);
+    int unsigned closes_before;
+    int unsigned expected_closes;
+    int unsigned count;
+    longint unsigned window;
+    string what;
+    what = $sformatf("drain of %0d and %0d records behind an output stretch of %0d", cur_records, next_records,
+                     stretch);
+    expected_closes = (next_records != 0) ? 2 : (cur_records != 0) ? 1 : 0;
+    closes_before = closes;
+    window = abs_index;
+
+    output_mode = OUTPUT_RANDOM;
+    enqueue(0, cur_records);
+    enqueue(1, next_records);
+    enable = 1'b0;
+    step_cycles(2);
+    drain_req  = 1'b1;
+    drain_open = 1'b1;
+    output_stretch = stretch;
+    step_cycles(1);
+    drain_req = 1'b0;
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000) begin
+        fail($sformatf("%s: drain never finished", what));
+        break;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+    if (closes - closes_before != expected_closes) begin
+      fail($sformatf("%s: %0d closes, expected %0d", what, closes - closes_before, expected_closes));
+    end
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
+      fail($sformatf("%s: done with a table live or not released", what));
+    end
+    expect_index(window + expected_closes, what);
+    step_cycles(2);
+    if (!idle) begin
+      fail($sformatf("%s: not idle after the drain", what));
+    end
+    output_random_drains++;
+    output_mode = OUTPUT_QUIET;
+    pulse_enable();
+    wait_until_open();
+  endtask
+
+  // Drains and idle behind a busy output
+  task automatic test_output_busy();
+    longint unsigned window;
+    int unsigned cur_records;
+    int unsigned next_records;
+    $display("[%0d] drain and idle behind a busy output", cycle);
+    scan_delay_min = 10;
+    scan_delay_max = 60;
+    wait_tables_open();
+
+    // Idle falls and waits while the output is busy, enabled and disabled
+    output_mode = OUTPUT_HELD;
+    hold_idle_behind_output("enabled with empty tables");
+    window = abs_index;
+    output_mode = OUTPUT_HELD;
+    enqueue(0, 2);
+    set_eff(threshold_of(window));
+    wait_index(window + 1, "close behind a busy output");
+    wait_tables_open();
+    hold_idle_behind_output("after a flush");
+    enable = 1'b0;
+    step_cycles(2);
+    output_mode = OUTPUT_HELD;
+    hold_idle_behind_output("disabled with empty tables");
+    pulse_enable();
+    wait_until_open();
+
+    // Output held past the last flush
+    run_drain_output_held(0, 0, -1);
+    run_drain_output_held(3, 0, -1);
+    run_drain_output_held(0, 2, -1);
+    run_drain_output_held(2, 3, -1);
+
+    // Output released at any point of the drain
+    for (int unsigned trial = 0; trial < 16; trial++) begin
+      cur_records  = $urandom_range(99) < 60 ? $urandom_range(3, 1) : 0;
+      next_records = $urandom_range(99) < 50 ? $urandom_range(3, 1) : 0;
+      run_drain_output_held(cur_records, next_records, int'($urandom_range(400)));
+    end
+
+    // Random output stretches over the drain
+    for (int unsigned trial = 0; trial < 40; trial++) begin
+      cur_records  = $urandom_range(99) < 60 ? $urandom_range(3, 1) : 0;
+      next_records = $urandom_range(99) < 50 ? $urandom_range(3, 1) : 0;
+      run_drain_output_random(cur_records, next_records,
+                              $urandom_range(99) < 50 ? $urandom_range(600, 20) : $urandom_range(8));
+    end
+    $display("  drains with the output held %0d, with random stretches %0d", output_held_drains,
+             output_random_drains);
+  endtask
+
   // Enable from idle reloads, enable with data resumes
   task automatic test_enable();
     longint unsigned window;
@@ -1413,7 +1726,16 @@ module tb_window_ctrl;
   task automatic test_random();
     longint unsigned jump;
     int unsigned record_rate;
+    int unsigned drain_ends_before;
+    int unsigned idle_rises_before;
+    int unsigned stretches_before;
+    int unsigned long_stretches_before;
     $display("[%0d] random traffic", cycle);
+    output_mode = OUTPUT_RANDOM;
+    drain_ends_before = drain_ends_behind_output[OUTPUT_RANDOM];
+    idle_rises_before = idle_behind_output[OUTPUT_RANDOM];
+    stretches_before = output_stretches;
+    long_stretches_before = output_long_stretches;
     for (int unsigned epoch = 0; epoch < 10; epoch++) begin
       scan_delay_min = $urandom_range(20, 1);
       scan_delay_max = scan_delay_min + $urandom_range(200);
@@ -1465,6 +1787,11 @@ module tb_window_ctrl;
         wait_tables_open();
       end
     end
+    output_mode = OUTPUT_QUIET;
+    $display("  output stretches %0d, of 20 cycles or more %0d, drain ends behind one %0d, idle rises behind one %0d",
+             output_stretches - stretches_before, output_long_stretches - long_stretches_before,
+             drain_ends_behind_output[OUTPUT_RANDOM] - drain_ends_before,
+             idle_behind_output[OUTPUT_RANDOM] - idle_rises_before);
   endtask
 
   initial begin
@@ -1517,6 +1844,28 @@ module tb_window_ctrl;
     table_live = '0;
     parity_busy = '0;
     pipeline_busy = 1'b0;
+    output_busy = 1'b0;
+    output_next = 1'b0;
+    output_mode = OUTPUT_QUIET;
+    output_stretch = 0;
+    output_stretches = 0;
+    output_long_stretches = 0;
+    drain_end_ok = 1'b0;
+    prev_output_busy = 1'b0;
+    output_busy_mode = OUTPUT_QUIET;
+    prev_output_mode = OUTPUT_QUIET;
+    prev_idle = 1'b0;
+    drain_ends_checked = 0;
+    drain_closes_behind_output = 0;
+    idle_checked = 0;
+    output_held_drains = 0;
+    output_random_drains = 0;
+    for (int unsigned m = 0; m < 3; m++) begin
+      drain_ends_behind_output[m] = 0;
+      drain_held_by_output[m] = 0;
+      idle_behind_output[m] = 0;
+      idle_held_by_output[m] = 0;
+    end
     extra_busy = 1'b0;
     forced_remaining = 0;
     forced_hole = 0;
@@ -1546,6 +1895,7 @@ module tb_window_ctrl;
     test_pending_close();
     test_skip();
     test_drain();
+    test_output_busy();
     test_enable();
     test_random();
     test_drain_behind_force();
@@ -1559,6 +1909,34 @@ module tb_window_ctrl;
     if (enables_from_idle == 0 || enables_after_drain == 0 || enables_with_data == 0) begin
       fail("an enable case was never reached");
     end
+
+    // Every output-busy check must have met its case, under the held output and the random one
+    $display("MEASURED drain_ends %0d behind_output held %0d random %0d, cycles_held held %0d random %0d",
+             drain_ends_checked, drain_ends_behind_output[OUTPUT_HELD], drain_ends_behind_output[OUTPUT_RANDOM],
+             drain_held_by_output[OUTPUT_HELD], drain_held_by_output[OUTPUT_RANDOM]);
+    $display("MEASURED idle_cycles %0d rises_behind_output held %0d random %0d, cycles_held held %0d random %0d",
+             idle_checked, idle_behind_output[OUTPUT_HELD], idle_behind_output[OUTPUT_RANDOM],
+             idle_held_by_output[OUTPUT_HELD], idle_held_by_output[OUTPUT_RANDOM]);
+    $display("MEASURED drain_closes_behind_output %0d", drain_closes_behind_output);
+    if (drain_ends_checked == 0 || idle_checked == 0) begin
+      fail("no drain end or idle cycle was checked");
+    end
+    for (int m = OUTPUT_RANDOM; m <= OUTPUT_HELD; m++) begin
+      if (drain_ends_behind_output[m] == 0 || drain_held_by_output[m] == 0) begin
+        fail($sformatf("no drain end was held by the output in mode %s", output_mode_e'(m).name()));
+      end
+      if (idle_behind_output[m] == 0 || idle_held_by_output[m] == 0) begin
+        fail($sformatf("idle was never held by the output in mode %s", output_mode_e'(m).name()));
+      end
+    end
+    if (drain_closes_behind_output == 0) begin
+      fail("no drain step closed a window behind a busy output");
+    end
+    if (output_held_drains != 20 || output_random_drains != 40) begin
+      fail($sformatf("%0d drains with the output held and %0d with random stretches ran", output_held_drains,
+                     output_random_drains));
+    end
+
     if (dut_closed != closes || dut_force != closes_force || dut_skip != skips) begin
       fail($sformatf("counter pulses closed %0d force %0d skip %0d", dut_closed, dut_force, dut_skip
            ));
