@@ -282,8 +282,10 @@ steps of the base case and of the induction step.
      - watermark tracker, 2 lanes, 2 sources
      - ``wm_tracker:prove``
      - k-induction, depth 2
-   * - No close without its cause or while the other table is not open, and
-       a table is flushed only after two quiet cycles of its parity
+   * - No close without its cause or while the other table is not open, a
+       table is flushed only after two quiet cycles of its parity, and
+       ``o_drain_done`` rises and ``o_idle`` is set only after a cycle with
+       ``i_output_busy`` low
      - window control, window length 1 to 7
      - ``window_ctrl:prove``
      - k-induction, depth 4

@@ -20,7 +20,8 @@ module gtw_window_ctrl_fv
   input logic                               i_flush_done,
   input logic [1:0]                         i_table_live,
   input logic [1:0]                         i_parity_busy,
-  input logic                               i_pipeline_busy
+  input logic                               i_pipeline_busy,
+  input logic                               i_output_busy
 );
 
   // Load and skip states of window control, whose names cannot be reached through the instance
@@ -68,6 +69,9 @@ module gtw_window_ctrl_fv
   logic                       drain_cause_r;
   logic                       drain_seen_r;
   logic                       drain_done_r;
+  logic                       idle_r;
+  logic                       output_busy_r;
+  logic                       output_busy_rr;
   logic                       holds_r;
   logic                       bounds_valid_r;
   logic       [TIME_W-1:0]    prev_far_end_r;
@@ -92,6 +96,7 @@ module gtw_window_ctrl_fv
     .i_table_live           (i_table_live),
     .i_parity_busy          (i_parity_busy),
     .i_pipeline_busy        (i_pipeline_busy),
+    .i_output_busy          (i_output_busy),
     .o_bounds               (bounds),
     .o_table_open           (),
     .o_table_state          (table_state),
@@ -203,6 +208,9 @@ module gtw_window_ctrl_fv
     force_index_r <= bounds_r.cur_index;
     drain_cause_r <= drain_cause;
     drain_done_r <= drain_done;
+    idle_r <= idle;
+    output_busy_r <= i_output_busy;
+    output_busy_rr <= output_busy_r;
     holds_r <= holds;
     bounds_valid_r <= u_dut.bounds_valid_r;
     prev_far_end_r <= u_dut.far_end_r;
@@ -232,6 +240,16 @@ module gtw_window_ctrl_fv
   always_comb begin
     if (i_rst_n && steady_r && drain_done && !drain_done_r) begin
       assert (!holds_r || !bounds_valid_r);
+    end
+  end
+
+  // Check that a drain ends and idle rises only after a cycle with the output quiet
+  always_comb begin
+    if (i_rst_n && steady_r && drain_done && !drain_done_r) begin
+      assert (!output_busy_r);
+    end
+    if (i_rst_n && steady_r && idle) begin
+      assert (!output_busy_r);
     end
   end
 
@@ -273,13 +291,15 @@ module gtw_window_ctrl_fv
     end
   end
 
-  // Reach a close by each cause and a flush
+  // Reach a close by each cause, a flush, and a drain end and an idle rise just after a busy output
   always_comb begin
     if (i_rst_n) begin
       cover (closed && wm_cause_r && !force_cause_rr && !drain_cause_r);
       cover (closed && force_cause_rr && !wm_cause_r && !drain_cause_r);
       cover (closed && drain_cause_r && !wm_cause_r && !force_cause_rr);
       cover (steady_r && (table_state[0] == TABLE_FLUSHING) && (table_state_r[0] != TABLE_FLUSHING));
+      cover (steady_r && drain_done && !drain_done_r && output_busy_rr && bounds_valid_r);
+      cover (steady_r && idle && !idle_r && output_busy_rr);
     end
   end
 

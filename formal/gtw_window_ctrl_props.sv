@@ -16,6 +16,7 @@ module gtw_window_ctrl_props
   input logic [NUM_LANES-1:0][WINDOW_W-1:0] i_force_window,
   input logic [1:0]                         i_table_live,
   input logic [1:0]                         i_parity_busy,
+  input logic                               i_output_busy,
   input bounds_t                            o_bounds,
   input logic [1:0][1:0]                    o_table_state,
   input logic                               o_ingest_open,
@@ -116,6 +117,11 @@ module gtw_window_ctrl_props
   a_idle_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> o_init_done);
 
+  a_drain_done_output_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_drain_done) |-> !$past(i_output_busy));
+  a_idle_output_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !$past(i_output_busy));
+
   a_ingest_closed_at_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable_set |-> !o_ingest_open);
 
@@ -143,6 +149,7 @@ bind gtw_window_ctrl gtw_window_ctrl_props #(
   .i_force_window   (i_force_window),
   .i_table_live     (i_table_live),
   .i_parity_busy    (i_parity_busy),
+  .i_output_busy    (i_output_busy),
   .o_bounds         (o_bounds),
   .o_table_state    (o_table_state),
   .o_ingest_open    (o_ingest_open),
