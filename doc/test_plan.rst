@@ -89,6 +89,12 @@ Corner cases
        while the ring has room, then exactly those beyond the ring, the
        staging buffers and the way to the output
      - ``top:late_drop``, ``unit:side_ring``
+   * - Correction ring and output merger with the output held for 2,000
+       cycles and then let out one beat at a time, with and without new
+       entries: ``o_busy`` high in exactly the cycles in which an entry
+       accepted by the unit has not yet been taken at its output, checked
+       against the testbench's own count
+     - ``unit:side_ring``, ``unit:out_merger``
    * - Sixteen keys filling one bucket pair, two more spilling, and a burst
        of all eighteen from four lanes with one cost saturating, while the
        other table flushes

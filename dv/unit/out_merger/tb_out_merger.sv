@@ -12,6 +12,12 @@ module tb_out_merger;
   localparam real SHARE_TOLERANCE = 0.002;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned MAX_ERRORS = 20;
+  // Longest gap between single output beats, and the shortest that still leaves a beat alone
+  localparam int unsigned BEAT_GAP_MAX = 40;
+  localparam int unsigned BEAT_GAP_MIN = 2;
+  localparam int unsigned HOLD_CYCLES = 2000;
+  // Output register and skid entry
+  localparam int unsigned MAX_INSIDE = 2;
 
   logic               clk;
   logic               rst_n;
@@ -28,6 +34,7 @@ module tb_out_merger;
   logic               tlast;
   logic               tvalid;
   logic               tready;
+  logic               busy;
 
   gtw_out_merger u_dut (
       .i_clk           (clk),
@@ -44,7 +51,8 @@ module tb_out_merger;
       .o_tkeep         (tkeep),
       .o_tlast         (tlast),
       .o_tvalid        (tvalid),
-      .i_tready        (tready)
+      .i_tready        (tready),
+      .o_busy          (busy)
   );
 
   // Stimulus knobs
@@ -54,6 +62,8 @@ module tb_out_merger;
   int unsigned             half_full_flip_pct;
   bit                      in_flush;
   bit                      sources_on;
+  bit                      single_beats;
+  int unsigned             beat_wait;
 
   // Reference state
   logic        [OUT_W-1:0] flush_sent         [$];
@@ -73,6 +83,16 @@ module tb_out_merger;
   int unsigned             corr_moves;
   int unsigned             beats_out;
   int unsigned             window_cycles;
+
+  // Records taken from either source that have not left at the output
+  int                      inside_count;
+  int unsigned             busy_cycles[MAX_INSIDE+1];
+  int unsigned             busy_held_cycles;
+  int unsigned             busy_falls;
+  int unsigned             busy_single_falls;
+  int unsigned             single_beats_taken;
+  bit                      prev_single_take;
+  int                      prev_inside;
 
   function automatic void fail(input string msg);
     errors++;
@@ -100,7 +120,15 @@ module tb_out_merger;
 
   // Sources hold each record until it is taken
   always @(negedge clk) begin
-    tready <= ($urandom_range(99) < tready_pct);
+    if (!single_beats) begin
+      tready <= ($urandom_range(99) < tready_pct);
+    end else if (beat_wait == 0) begin
+      tready <= 1'b1;
+      beat_wait = $urandom_range(BEAT_GAP_MAX, BEAT_GAP_MIN);
+    end else begin
+      tready <= 1'b0;
+      beat_wait--;
+    end
     if ($urandom_range(999) < half_full_flip_pct) begin
       ring_half_full = !ring_half_full;
     end
@@ -142,7 +170,28 @@ module tb_out_merger;
       end
       prev_hold = 1'b0;
       share = 0;
+      inside_count = 0;
+      prev_inside = 0;
+      prev_single_take = 1'b0;
     end else begin
+      // Busy against the records inside
+      if (busy != (inside_count != 0)) begin
+        fail($sformatf("busy %0d with %0d records inside", busy, inside_count));
+      end
+      if (inside_count == 0 && prev_inside != 0) begin
+        busy_falls++;
+        busy_single_falls += 32'(prev_single_take);
+      end
+      prev_inside = inside_count;
+      if (inside_count < 0 || inside_count > MAX_INSIDE) begin
+        fail($sformatf("%0d records inside the output and skid registers", inside_count));
+      end else begin
+        busy_cycles[inside_count]++;
+      end
+      if (inside_count != 0 && tvalid && !tready) begin
+        busy_held_cycles++;
+      end
+
       // Output stream
       if (prev_hold && (!tvalid || tdata != prev_tdata)) begin
         fail("TDATA or TVALID changed before the beat was taken");
@@ -194,6 +243,13 @@ module tb_out_merger;
       end
       window_cycles++;
 
+      // Count records in and out
+      if (single_beats && tvalid && tready) begin
+        single_beats_taken++;
+      end
+      prev_single_take = single_beats && tvalid && tready;
+      inside_count = inside_count + 32'(flush_move) + 32'(corr_move) - 32'(tvalid && tready);
+
       // Flush beats since the last correction, restarting between flushes
       if (corr_move) begin
         share = 0;
@@ -230,6 +286,7 @@ module tb_out_merger;
   task automatic drain();
     int unsigned limit;
     sources_on = 1'b0;
+    single_beats = 1'b0;
     tready_pct = 100;
     limit = 0;
     while ((flush_valid || corr_valid || tvalid) && limit < 1000) begin
@@ -241,6 +298,24 @@ module tb_out_merger;
       fail($sformatf(
            "%0d flush and %0d correction records never left", flush_sent.size(), corr_sent.size()));
     end
+  endtask
+
+  // Let single beats out with gaps until the output has shown nothing for a while
+  task automatic release_single_beats();
+    int unsigned quiet;
+    int unsigned limit;
+    sources_on = 1'b0;
+    beat_wait = 0;
+    single_beats = 1'b1;
+    quiet = 0;
+    limit = 0;
+    while (quiet < 4 * BEAT_GAP_MAX && limit < 10000) begin
+      @(negedge clk);
+      quiet = tvalid ? 0 : quiet + 1;
+      limit++;
+    end
+    single_beats = 1'b0;
+    $display("[%0d] %0d single beats let out so far", cycle, single_beats_taken);
   endtask
 
   function automatic real ratio(input int unsigned part, input int unsigned whole);
@@ -260,6 +335,8 @@ module tb_out_merger;
     tready_pct = 100;
     half_full_flip_pct = 0;
     ring_half_full = 1'b0;
+    single_beats = 1'b0;
+    beat_wait = 0;
     flush_valid = 1'b0;
     corr_valid = 1'b0;
     flush_data = '0;
@@ -310,6 +387,19 @@ module tb_out_merger;
     end
     drain();
 
+    // Busy stays high through a long hold and falls right after the last single beat
+    $display("[%0d] output held, then released one beat at a time", cycle);
+    run_phase("flush and corrections, output held", HOLD_CYCLES, 1'b1, 50, 50, 0, 1'b0, 10);
+    release_single_beats();
+    run_phase("corrections alone, output held", HOLD_CYCLES, 1'b0, 0, 30, 0, 1'b0, 0);
+    release_single_beats();
+    beat_wait = 0;
+    single_beats = 1'b1;
+    run_phase("flush with corrections, single beats", 4000, 1'b1, 20, 20, 0, 1'b0, 10);
+    run_phase("sparse corrections, single beats", 4000, 1'b0, 0, 2, 0, 1'b0, 0);
+    release_single_beats();
+    drain();
+
     $display("[%0d] reset with records in flight", cycle);
     run_phase("before reset", 500, 1'b1, 80, 80, 30, 1'b0, 10);
     @(negedge clk);
@@ -324,6 +414,23 @@ module tb_out_merger;
     end
     run_phase("after reset", 2000, 1'b1, 70, 70, 60, 1'b0, 10);
     drain();
+
+    $display("[%0d] busy checked with 0, 1 and 2 records inside in %0d, %0d and %0d cycles", cycle,
+             busy_cycles[0], busy_cycles[1], busy_cycles[2]);
+    $display("[%0d] busy checked in %0d held cycles and at %0d falls, %0d after a single beat",
+             cycle, busy_held_cycles, busy_falls, busy_single_falls);
+    if (busy_cycles[0] == 0 || busy_cycles[1] == 0 || busy_cycles[2] == 0) begin
+      fail("busy not checked with every number of records inside");
+    end
+    if (busy_held_cycles < 2 * HOLD_CYCLES) begin
+      fail($sformatf("busy checked in only %0d cycles with the output held", busy_held_cycles));
+    end
+    if (busy_single_falls < 2) begin
+      fail($sformatf("busy checked at %0d falls after a single beat", busy_single_falls));
+    end
+    if (single_beats_taken < 200) begin
+      fail($sformatf("only %0d single beats let out", single_beats_taken));
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");

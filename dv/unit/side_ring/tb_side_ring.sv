@@ -18,6 +18,10 @@ module tb_side_ring;
   localparam int unsigned NUM_PHASES = 8;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned MAX_ERRORS = 20;
+  // Longest gap between single output beats, and the shortest that still leaves a beat alone
+  localparam int unsigned BEAT_GAP_MAX = 40;
+  localparam int unsigned BEAT_GAP_MIN = 2;
+  localparam int unsigned HOLD_CYCLES = 2000;
 
   typedef struct packed {
     logic [31:0]      seq;
@@ -80,6 +84,8 @@ module tb_side_ring;
   int unsigned             spill_pct;
   int unsigned             ready_pct;
   int unsigned             window_flip_pct;
+  bit                      single_beats;
+  int unsigned             beat_wait;
   bit                      inputs_on;
   bit                      slow_feed;
   int unsigned             phase;
@@ -108,6 +114,24 @@ module tb_side_ring;
   int unsigned             offered_hist         [         3];
   int unsigned             offered_at_rise;
   bit                      half_rise_seen;
+
+  // Busy against the entries inside, checked once every entry up to a drain is resolved
+  bit                      busy_at              [WATCHDOG_CYCLES+2];
+  bit                      shown_at             [WATCHDOG_CYCLES+2];
+  bit                      held_at              [WATCHDOG_CYCLES+2];
+  bit                      single_at            [WATCHDOG_CYCLES+2];
+  bit                      taken_at             [WATCHDOG_CYCLES+2];
+  int                      inside_step          [WATCHDOG_CYCLES+3];
+  int unsigned             first_sample;
+  int unsigned             busy_checked_to;
+  int                      inside_count;
+  int unsigned             busy_inside_cycles;
+  int unsigned             busy_empty_cycles;
+  int unsigned             busy_held_cycles;
+  int unsigned             busy_hidden_cycles;
+  int unsigned             busy_falls;
+  int unsigned             busy_single_falls;
+  int unsigned             single_beats_taken;
 
   function automatic void fail(input string msg);
     errors++;
@@ -183,7 +207,15 @@ module tb_side_ring;
 
   // Drive inputs between edges
   always @(negedge clk) begin
-    corr_ready <= ($urandom_range(99) < ready_pct);
+    if (!single_beats) begin
+      corr_ready <= ($urandom_range(99) < ready_pct);
+    end else if (beat_wait == 0) begin
+      corr_ready <= 1'b1;
+      beat_wait = $urandom_range(BEAT_GAP_MAX, BEAT_GAP_MIN);
+    end else begin
+      corr_ready <= 1'b0;
+      beat_wait--;
+    end
     if ($urandom_range(99) < window_flip_pct) begin
       parity_window[$urandom_range(1)] = $urandom();
     end
@@ -262,6 +294,8 @@ module tb_side_ring;
     if (data != item.record) begin
       fail($sformatf("input %0d seq %0d: record %h, expected %h", index, seq, data, item.record));
     end
+    inside_step[item.present_cycle+1]++;
+    inside_step[cycle+1]--;
     out_history[index].push_back(cycle);
     if (out_history[index].size() > STAGE_DEPTH) begin
       void'(out_history[index].pop_front());
@@ -282,6 +316,7 @@ module tb_side_ring;
     if (!rst_n) begin
       prev_hold  = 1'b0;
       prev_input = 1'b0;
+      first_sample = cycle + 1;
     end else begin
       int unsigned lanes_offered;
       int unsigned spill_events_offered;
@@ -322,6 +357,14 @@ module tb_side_ring;
       if (corr_valid && corr_ready) begin
         check_output(corr_data);
       end
+      busy_at[cycle] = busy;
+      shown_at[cycle] = corr_valid;
+      held_at[cycle] = corr_valid && !corr_ready;
+      single_at[cycle] = single_beats;
+      taken_at[cycle] = corr_valid && corr_ready;
+      if (single_beats && corr_valid && corr_ready) begin
+        single_beats_taken++;
+      end
 
       if (prev_input && !busy) begin
         fail("not busy after an input was offered");
@@ -344,16 +387,81 @@ module tb_side_ring;
     end
   end
 
-  // Run with output always ready until nothing is left
+  // Whatever is still pending once the ring is empty was dropped
+  task automatic resolve_pending();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      while (pending[i].size() != 0) begin
+        resolve_drop(i, pending[i].pop_front());
+      end
+    end
+  endtask
+
+  // Compare busy with the entries inside, accepted and not yet taken, over every sample since
+  // the last check. An entry offered at sample p and taken at sample d is inside from p + 1 to d.
+  task automatic check_busy();
+    int unsigned last;
+    last = cycle;
+    for (int unsigned s = busy_checked_to + 1; s <= last; s++) begin
+      int count_before;
+      count_before = inside_count;
+      inside_count += inside_step[s];
+      if (s < first_sample) begin
+        continue;
+      end
+      if (inside_count < 0) begin
+        fail($sformatf("sample %0d: %0d entries inside", s, inside_count));
+      end else if (busy_at[s] != (inside_count != 0)) begin
+        fail($sformatf("sample %0d: busy %0d with %0d entries inside", s, busy_at[s],
+                       inside_count));
+      end
+      if (inside_count > 0) begin
+        busy_inside_cycles++;
+        busy_held_cycles += 32'(held_at[s]);
+        busy_hidden_cycles += 32'(!shown_at[s]);
+      end else begin
+        busy_empty_cycles++;
+        if (count_before > 0) begin
+          busy_falls++;
+          busy_single_falls += 32'(single_at[s-1] && taken_at[s-1]);
+        end
+      end
+    end
+    busy_checked_to = last;
+    $display("[%0d] busy checked to sample %0d: %0d cycles with entries inside, %0d without",
+             cycle, last, busy_inside_cycles, busy_empty_cycles);
+  endtask
+
+  // Run with output always ready until nothing is left, then settle every entry so far
   task automatic drain();
     int unsigned quiet;
     inputs_on = 1'b0;
+    single_beats = 1'b0;
     ready_pct = 100;
     quiet = 0;
     while (quiet < 10) begin
       @(negedge clk);
       quiet = (corr_valid || busy) ? 0 : quiet + 1;
     end
+    resolve_pending();
+    check_busy();
+  endtask
+
+  // Hold the output, then let single beats out with gaps until nothing is shown for a while
+  task automatic release_single_beats(input int unsigned limit);
+    int unsigned quiet;
+    int unsigned waited;
+    inputs_on = 1'b0;
+    beat_wait = 0;
+    single_beats = 1'b1;
+    quiet = 0;
+    waited = 0;
+    while (quiet < 4 * BEAT_GAP_MAX && waited < limit) begin
+      @(negedge clk);
+      quiet = corr_valid ? 0 : quiet + 1;
+      waited++;
+    end
+    single_beats = 1'b0;
+    $display("[%0d] %0d single beats let out", cycle, single_beats_taken);
   endtask
 
   task automatic run_phase(input string name, input int unsigned cycles, input int unsigned lanes,
@@ -385,6 +493,10 @@ module tb_side_ring;
     spill_pct = 0;
     ready_pct = 0;
     window_flip_pct = 5;
+    single_beats = 1'b0;
+    beat_wait = 0;
+    busy_checked_to = 0;
+    inside_count = 0;
     phase = 0;
     lane_valid = '0;
     spill_valid = '0;
@@ -475,12 +587,40 @@ module tb_side_ring;
     end
     drain();
 
-    // Whatever is still pending after the drain was dropped
-    for (int i = 0; i < NUM_INPUTS; i++) begin
-      while (pending[i].size() != 0) begin
-        resolve_drop(i, pending[i].pop_front());
-      end
+    // Busy must stay high through a long hold and fall right after the last single beat
+    $display("[%0d] output held, then released one beat at a time", cycle);
+    phase = 7;
+    run_phase("sparse fill, output held", HOLD_CYCLES, 2, 1, 0);
+    run_phase("output held, no input", HOLD_CYCLES, 0, 0, 0);
+    release_single_beats(40000);
+    if (corr_valid || busy) begin
+      fail("entries left after the single beats");
     end
+    beat_wait = 0;
+    single_beats = 1'b1;
+    run_phase("single beats with input", 3000, 3, 2, 0);
+    release_single_beats(40000);
+    drain();
+
+    if (busy_held_cycles < HOLD_CYCLES) begin
+      fail($sformatf("busy checked in only %0d cycles with the output held", busy_held_cycles));
+    end
+    if (busy_hidden_cycles == 0) begin
+      fail("busy never checked with entries inside and none shown at the output");
+    end
+    if (busy_empty_cycles == 0 || busy_falls == 0) begin
+      fail("busy never checked with the ring empty or as it empties");
+    end
+    if (busy_single_falls < 2) begin
+      fail($sformatf("busy checked at %0d falls after a single beat", busy_single_falls));
+    end
+    if (single_beats_taken < 100) begin
+      fail($sformatf("only %0d single beats let out", single_beats_taken));
+    end
+    $display("[%0d] busy checked in %0d held cycles, %0d with nothing shown and at %0d falls",
+             cycle, busy_held_cycles, busy_hidden_cycles, busy_falls);
+    $display("[%0d] %0d of the falls came after a single beat", cycle, busy_single_falls);
+    $display("MEASURED side_ring_busy_cycles_checked=%0d", busy_inside_cycles + busy_empty_cycles);
 
     $display("[%0d] %0d offered, %0d out, %0d lane and %0d spill entries dropped", cycle,
              presented, outputs, dropped_lane_items, dropped_spill_items);
