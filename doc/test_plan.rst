@@ -316,6 +316,11 @@ steps of the base case and of the induction step.
      - ``side_ring:stages``, ``side_ring:ring``, ``side_ring:output``,
        ``side_ring:step``, ``side_ring:ghost``, ``side_ring:prove``
      - k-induction, depth 1
+   * - The side ring's busy is high exactly while an entry offered and not
+       dropped at a full staging buffer has not been taken at the output
+     - side ring, 2 lanes, 2 banks, ring of 2 x 2
+     - ``side_ring:busy``
+     - k-induction, depth 1
    * - Events accepted equal counted, late, early, spilled and in flight, as
        one sum
      - whole block at the formal size
@@ -359,6 +364,14 @@ block's queue counts to those of the single queues, and
 over the whole block. No step assumes a later one. With a base case of
 depth 1, a fault shows as a failed induction step rather than a trace from
 reset.
+
+The side ring's ``busy`` task counts entries rather than events. Its ghost
+count takes the entries offered, less those that find their staging buffer
+full and those taken at the output. Assuming the lemmas of the three groups
+in the same cycle, it proves that the staging fills, the ring occupancy, the
+read in flight and the output buffer together hold this count, and that busy
+is high exactly when the count is not zero. The same check runs in every
+top-level test as ``a_ring_busy``.
 
 ``make ci`` runs ``make formal``, every task, four at a time.
 

@@ -5,6 +5,7 @@ ring
 output
 step
 ghost
+busy
 cover
 
 [options]
@@ -20,6 +21,8 @@ step: mode prove
 step: depth 1
 ghost: mode prove
 ghost: depth 1
+busy: mode prove
+busy: depth 1
 cover: mode cover
 cover: depth 12
 cover: vcd off
@@ -34,6 +37,7 @@ ring: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_sid
 output: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_side_ring_fv.sv --top gtw_side_ring_fv --no-implicit-memories -G PROVE=2
 step: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_side_ring_fv.sv --top gtw_side_ring_fv --no-implicit-memories -G PROVE=3
 ghost: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_side_ring_fv.sv --top gtw_side_ring_fv --no-implicit-memories -G PROVE=4
+busy: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_side_ring_fv.sv --top gtw_side_ring_fv --no-implicit-memories -G PROVE=6
 cover: read_slang gtw_pkg.sv gtw_ram_1r1w.sv gtw_fifo.sv gtw_side_ring.sv gtw_side_ring_fv.sv --top gtw_side_ring_fv --no-implicit-memories
 # The one-cycle step holds whatever the unit moves, so its moves are cut free
 step: proc

@@ -1,4 +1,4 @@
-// Event conservation through the side ring
+// Side ring conservation and busy
 
 module gtw_side_ring_fv
   import gtw_pkg::*;
@@ -32,10 +32,11 @@ module gtw_side_ring_fv
   localparam int unsigned OUT_SUM_W = OUT_COUNT_W + 1;
   // Ten bits hold the largest fill (364 events) with the top bit clear.
   localparam int unsigned EV_W = 10;
+  localparam int unsigned ENTRY_W = $clog2(NUM_INPUTS * STAGE_DEPTH + CAPACITY + 1 + OUT_DEPTH + 1);
 
   // Steps of the proof. The three groups of lemmas on the parts of the unit come first, then
   // the change of the ghost counts in one cycle, then the ghost counts over time, then the
-  // conservation check.
+  // conservation check. The busy check stands beside the last and rests on the groups alone.
   localparam int unsigned PROVE_STAGES = 0;
   localparam int unsigned PROVE_RING = 1;
   localparam int unsigned PROVE_OUTPUT = 2;
@@ -43,6 +44,7 @@ module gtw_side_ring_fv
   localparam int unsigned PROVE_STEP = 3;
   localparam int unsigned PROVE_GHOST = 4;
   localparam int unsigned PROVE_TOTAL = 5;
+  localparam int unsigned PROVE_BUSY = 6;
 
   logic                  first_r = 1'b1;
   logic                  checking;
@@ -108,6 +110,17 @@ module gtw_side_ring_fv
   logic [NUM_GROUPS-1:0]           group_ok_r;
   logic                            step_ok;
   logic                            ghost_ok;
+
+  // Ghost count of the entries inside, from the entries offered less those dropped on a full
+  // staging buffer and those taken at the output, and the entries held by the parts
+  logic [NUM_INPUTS-1:0]           offered_inputs;
+  logic [NUM_INPUTS-1:0][1:0]      stage_fill;
+  logic [ENTRY_W-1:0]              offered_entries_now;
+  logic [ENTRY_W-1:0]              dropped_entries_now;
+  logic                            taken_now;
+  logic [ENTRY_W-1:0]              entries_r;
+  logic [ENTRY_W-1:0]              entries_next;
+  logic [ENTRY_W-1:0]              entries_held;
 
   function automatic logic [EV_W-1:0] events(side_entry_t e);
     return EV_W'(e.impressions) + EV_W'(e.clicks);
@@ -213,6 +226,7 @@ module gtw_side_ring_fv
       end
       granted_now[i] = u_dut.stage_pop[i] ? events(u_dut.stage_head[i]) : '0;
       stage_ok[i] = (count <= 2'(STAGE_DEPTH)) && (wr_ptr == (rd_ptr ^ count[0]));
+      stage_fill[i] = count;
     end
 
     // Check the fill and the pointers
@@ -319,6 +333,33 @@ module gtw_side_ring_fv
   assign parts_held_next = late_held_next + spill_held_next + ring_held_next + inflight_held_next +
       out_held_next;
 
+  // Count entries in and out, a drop being judged on the registered staging fill
+  assign offered_inputs = {i_spill_valid, i_lane_valid};
+  assign taken_now = corr_valid && i_corr_ready;
+
+  always_comb begin
+    offered_entries_now = '0;
+    dropped_entries_now = '0;
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      offered_entries_now += ENTRY_W'(offered_inputs[i]);
+      dropped_entries_now += ENTRY_W'(offered_inputs[i] && (stage_fill[i] == 2'(STAGE_DEPTH)));
+    end
+    entries_held = ENTRY_W'(u_dut.inflight_r) + ENTRY_W'(out_count) + ENTRY_W'(occ);
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      entries_held += ENTRY_W'(stage_fill[i]);
+    end
+  end
+
+  assign entries_next = entries_r + offered_entries_now - dropped_entries_now - ENTRY_W'(taken_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entries_r <= '0;
+    end else begin
+      entries_r <= entries_next;
+    end
+  end
+
   // Collect the lemmas of each step
   always_comb begin
     group_ok[PROVE_STAGES] = (&stage_ok) && (late_held_r == late_events) &&
@@ -381,6 +422,14 @@ module gtw_side_ring_fv
     end
   end
 
+  // Check that the parts hold every entry inside, and that busy shows exactly when one is
+  always_comb begin
+    if (checking && (PROVE == PROVE_BUSY)) begin
+      assert (entries_r == entries_held);
+      assert (busy == (entries_r != '0));
+    end
+  end
+
   // Remember which groups held. A reset cycle claims nothing, so it counts as held.
   always_ff @(posedge i_clk) begin
     group_ok_r <= group_ok | {NUM_GROUPS{!checking}};
@@ -400,6 +449,8 @@ module gtw_side_ring_fv
     end else if ((PROVE == PROVE_TOTAL) && checking) begin
       assume (&group_ok);
       assume (ghost_ok);
+    end else if ((PROVE == PROVE_BUSY) && checking) begin
+      assume (&group_ok);
     end
   end
 
@@ -418,6 +469,8 @@ module gtw_side_ring_fv
       cover (cnt_dropped_spill != '0);
       cover ((occ == INDEX_W'(CAPACITY)) && (out_count == OUT_COUNT_W'(OUT_DEPTH)));
       cover ((cnt_corrected != '0) && (held_r > EV_W'(8)));
+      cover (busy && (&u_dut.stage_empty) && !corr_valid);
+      cover ((entries_r == ENTRY_W'(1'b1)) && taken_now && (offered_inputs == '0));
     end
   end
 

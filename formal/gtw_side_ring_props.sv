@@ -1,4 +1,4 @@
-// Side ring event conservation properties for simulation
+// Side ring conservation and busy properties for simulation
 
 module gtw_side_ring_props
   import gtw_pkg::*;
@@ -21,7 +21,10 @@ module gtw_side_ring_props
   input logic        [31:0]               i_rd_row,
   input logic        [31:0]               i_rd_col,
   input logic                             i_inflight,
-  input side_entry_t                      i_inflight_data
+  input side_entry_t                      i_inflight_data,
+  input logic                             i_corr_valid,
+  input logic                             i_corr_ready,
+  input logic                             i_busy
 );
 
   localparam int unsigned NUM_INPUTS = NUM_LANES + NUM_BANKS;
@@ -41,6 +44,12 @@ module gtw_side_ring_props
   longint unsigned out_events;
   longint unsigned held;
   int unsigned     read_index;
+
+  // Entries offered less those dropped on a full staging buffer and those taken at the output
+  logic            [NUM_INPUTS-1:0] offered_inputs;
+  logic            [NUM_INPUTS-1:0] stage_full;
+  int unsigned     entries_r;
+  int unsigned     entries_now;
 
   function automatic longint unsigned events(side_entry_t e);
     return longint'(e.impressions) + longint'(e.clicks);
@@ -84,6 +93,32 @@ module gtw_side_ring_props
     end
   end
 
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_stage_full
+    assign stage_full[i] = (32'(g_stage[i].u_stage.count_r) == STAGE_DEPTH);
+  end
+
+  assign offered_inputs = {i_spill_valid, i_lane_valid};
+
+  always_comb begin
+    entries_now = entries_r;
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      if (offered_inputs[i] && !stage_full[i]) begin
+        entries_now++;
+      end
+    end
+    if (i_corr_valid && i_corr_ready) begin
+      entries_now--;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entries_r <= 0;
+    end else begin
+      entries_r <= entries_now;
+    end
+  end
+
   assign read_index = i_rd_row * RING_COLUMNS + i_rd_col;
 
   for (genvar q = 0; q < CAPACITY; q++) begin : g_ring_events
@@ -120,6 +155,10 @@ module gtw_side_ring_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offered_r == corrected_r + dropped_r + held);
 
+  // Busy exactly while an entry is inside
+  a_ring_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy == (entries_r != 0));
+
 endmodule
 
 bind gtw_side_ring gtw_side_ring_props #(
@@ -141,5 +180,8 @@ bind gtw_side_ring gtw_side_ring_props #(
   .i_rd_row           (32'(rd_row_r)),
   .i_rd_col           (32'(rd_col_r)),
   .i_inflight         (inflight_r),
-  .i_inflight_data    (col_rd_data[inflight_col_r])
+  .i_inflight_data    (col_rd_data[inflight_col_r]),
+  .i_corr_valid       (o_corr_valid),
+  .i_corr_ready       (i_corr_ready),
+  .i_busy             (o_busy)
 );
