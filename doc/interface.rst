@@ -225,10 +225,9 @@ event time. The block keeps the latest watermark of each of its 64 sources.
 * Enabling the block from idle makes every enabled source active at
   watermark zero and sets the effective watermark to zero, so windows wait
   until every enabled source has reported or timed out.
-* A watermark record still inside the block when such an enable is accepted
-  is taken either before the restart, which then clears it, or after it,
-  against watermark zero. Which one depends on its timing, and either way it
-  is counted once in one of the watermark counters.
+* The block is idle only once every watermark it has taken is in the
+  effective watermark, and an enable from idle follows a disable, so such an
+  enable never meets a watermark inside the block.
 
 The block evaluates the minimum with a scan that visits one source per cycle,
 so the effective watermark follows a change within 64 cycles plus the

@@ -494,8 +494,11 @@ prove their lemmas, ``hh_conservation:sums`` assumes them in the same cycle
 and proves the balances summed over all queues and FIFOs, and
 ``hh_conservation:total`` assumes all of these and proves both sums over the
 whole engine. ``hh_conservation:cover`` reaches counted, dropped and
-rejected events, a judged watermark and a watermark in the tracker at a
-restart.
+rejected events and a judged watermark. A watermark in the tracker at a
+restart can no longer be reached, because an enable from idle follows a
+disable and IDLE waits for the tracker, so the engine's top-level tests
+assert instead that no restart meets a watermark in the tracker's pick
+register (``a_restart_without_pick``).
 
 ``hh_conservation:marks`` found a lost watermark. An enable that starts a
 new run restarts the watermark tracker one cycle later, and a watermark

@@ -562,15 +562,13 @@ module gtw_hh_conservation_fv
     end
   end
 
-  // Reach counted, dropped and rejected events, a judged watermark and a watermark in the tracker
-  // at a restart
+  // Reach counted, dropped and rejected events and a judged watermark
   always_comb begin
     if (checking) begin
       cover (u_formal.u_top.cnt_incr[HH_CNT_EVENTS_COUNTED] != '0);
       cover (dropped_now != '0);
       cover (rejected_now != '0);
       cover (marks_done_now != '0);
-      cover (u_formal.u_top.u_wm_tracker.pick_valid_r && u_formal.u_top.tracker_restart);
     end
   end
 

@@ -282,6 +282,10 @@ module gtw_hh_conservation_props
     end
   end
 
+  // An enable from idle needs the tracker quiet, so a restart never meets a picked watermark
+  a_restart_without_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(u_wm_tracker.i_restart && u_wm_tracker.pick_valid_r));
+
   // Events in equal events out plus events held, at every boundary
   a_hh_cons_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (accepted - pushed) == in_port);
