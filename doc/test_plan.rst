@@ -189,6 +189,16 @@ Corner cases
        later, nothing but the output stage after DRAIN_DONE, STATUS 0x0D
        (a known issue at the short delays)
      - ``top:drain_watermark_in_flight``
+   * - One watermark raising the minimum, judged at each of the 64 scan
+       positions for sources 0, 21 and 63, and one held in the pick register
+       through a restart: the tracker's busy high from the offer and falling
+       in the cycle the effective watermark takes the new value, at most
+       ``2 * NUM_SOURCES + 3`` cycles after the pop
+     - ``unit:wm_tracker`` (in all its tests, busy also high while a
+       watermark is offered or in the pick register, and, in every cycle with
+       busy low after ``2 * NUM_SOURCES + 1`` cycles in which no source left
+       the enabled active set, the effective watermark at least the minimum
+       of the testbench's own source table)
    * - Register map, reset values, strobes and SLVERR cases
      - ``top:registers``, ``unit:regs``, and the header check of
        ``make test``
@@ -287,7 +297,14 @@ steps of the base case and of the induction step.
    * - The effective watermark never decreases except at a restart
      - watermark tracker, 2 lanes, 2 sources
      - ``wm_tracker:prove``
-     - k-induction, depth 2
+     - k-induction, depth 6
+   * - While the tracker's busy is low, the effective watermark is at least
+       the smallest stored watermark of the enabled active sources, once no
+       source has left that set and the enables have held for
+       ``2 * NUM_SOURCES + 1`` cycles
+     - watermark tracker, 2 lanes, 2 sources
+     - ``wm_tracker:prove``
+     - k-induction, depth 6
    * - No close without its cause or while the other table is not open, a
        table is flushed only after two quiet cycles of its parity, and
        ``o_drain_done`` rises and ``o_idle`` is set only after a cycle with
@@ -372,6 +389,12 @@ in the same cycle, it proves that the staging fills, the ring occupancy, the
 read in flight and the output buffer together hold this count, and that busy
 is high exactly when the count is not zero. The same check runs in every
 top-level test as ``a_ring_busy``.
+
+The tracker harness keeps its own copy of the pick register and the source
+table, filled from the watermarks popped, and checks it against the
+tracker's. The wait in the busy property covers the newest pass in the
+effective watermark, which can have read a source before it left the set.
+With a wait one cycle shorter the property fails from reset.
 
 ``make ci`` runs ``make formal``, every task, four at a time.
 

@@ -17,6 +17,9 @@ module tb_wm_tracker;
   localparam longint unsigned SETTLE_CYCLES = longint'(SETTLE_WAIT);
   localparam int unsigned HISTORY = 2 * NUM_SOURCES + 16;
   localparam int unsigned SAFETY_MARGIN = 8;
+  // Wait two passes and a cycle after a source leaves, because the newest pass in the effective
+  // watermark can have read it
+  localparam longint unsigned QUIET_CYCLES = 2 * NUM_SOURCES + 1;
 
   logic                                                clk;
   logic                                                rst_n;
@@ -41,6 +44,7 @@ module tb_wm_tracker;
   logic                                                stall;
   logic                                                restart;
   logic            [     TIME_W-1:0]                   eff_wm;
+  logic                                                busy;
   logic            [NUM_SOURCES-1:0]                   source_active;
   logic                                                cnt_regressed;
   logic                                                cnt_accepted;
@@ -90,6 +94,26 @@ module tb_wm_tracker;
   int unsigned                   fifo_peak;
   int unsigned                   fold_hits;
 
+  // Busy checks
+  longint unsigned               last_pop_cycle;
+  longint unsigned               quiet_from;
+  logic [NUM_SOURCES-1:0]        quiet_live_prev;
+  logic [NUM_SOURCES-1:0]        quiet_enable_prev;
+  bit                            busy_prev;
+  bit                            min_rose;
+  logic [     TIME_W-1:0]        stretch_min;
+  longint unsigned               bound_checks;
+  longint unsigned               bound_tight;
+  longint unsigned               bound_at_rise;
+  longint unsigned               offer_checks;
+  longint unsigned               pick_checks;
+  longint unsigned               fall_checks;
+  longint unsigned               busy_falls;
+  longint unsigned               busy_after_pop_max;
+  int unsigned                   judge_ptr;
+  int unsigned                   judge_source;
+  longint unsigned               judge_count;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -132,6 +156,7 @@ module tb_wm_tracker;
       .i_stall        (stall),
       .i_restart      (restart),
       .o_eff_wm       (eff_wm),
+      .o_busy         (busy),
       .o_source_active(source_active),
       .o_cnt_regressed(cnt_regressed),
       .o_cnt_accepted (cnt_accepted)
@@ -244,6 +269,7 @@ module tb_wm_tracker;
           m_pend_time = wm_time[l];
           m_pend_push_cycle = push_cycles[l].pop_front();
           m_pend_pop_cycle = cycle;
+          last_pop_cycle = cycle;
           if (cycle - m_pend_push_cycle > fifo_wait_max) begin
             fifo_wait_max = cycle - m_pend_push_cycle;
           end
@@ -343,6 +369,88 @@ module tb_wm_tracker;
     end
 
     eff_prev = eff_wm;
+  end
+
+  // Check busy against the model after each edge
+  always @(negedge clk) begin
+    logic [NUM_SOURCES-1:0] live;
+    logic [     TIME_W-1:0] min_value;
+    longint unsigned        since;
+    bit                     found;
+
+    live  = m_active & source_enable;
+    found = model_min(min_value);
+
+    // Restart the quiet stretch when a source leaves the live set or the enables change
+    if (!rst_n || ((quiet_live_prev & ~live) != '0) || (source_enable != quiet_enable_prev)) begin
+      quiet_from = cycle;
+    end
+    quiet_live_prev   = live;
+    quiet_enable_prev = source_enable;
+
+    if (rst_n && checks_on && !restart) begin
+      // Hold busy from the offer through the pick register
+      if (wm_valid != '0) begin
+        offer_checks++;
+        if (!busy) begin
+          fail($sformatf("busy low with watermarks offered on lanes %b", wm_valid));
+        end
+      end
+      if (m_pend_valid) begin
+        pick_checks++;
+        if (!busy) begin
+          fail("busy low with a popped watermark not yet judged");
+        end
+      end
+
+      // Require the minimum of the stored watermarks in the effective one while busy is low
+      if (!busy && found && (cycle - quiet_from >= QUIET_CYCLES)) begin
+        bound_checks++;
+        if (eff_wm == min_value) begin
+          bound_tight++;
+        end
+        if (busy_prev && min_rose) begin
+          bound_at_rise++;
+        end
+        if (eff_wm < min_value) begin
+          fail($sformatf("busy low with the effective watermark %0d below the minimum %0d",
+                         eff_wm, min_value));
+        end
+      end
+
+      // Let busy fall within two passes and the pipeline of the last pop or restart
+      since = cycle - ((last_pop_cycle > last_restart_cycle) ? last_pop_cycle : last_restart_cycle);
+      if (busy && (wm_valid == '0) && !m_pend_valid) begin
+        fall_checks++;
+        if (since >= POP_TO_EFF_BOUND) begin
+          fail($sformatf("busy still high %0d cycles after the last pop or restart", since));
+        end
+      end
+      if (busy_prev && !busy) begin
+        busy_falls++;
+        if ((last_pop_cycle > last_restart_cycle) && (since > busy_after_pop_max)) begin
+          busy_after_pop_max = since;
+        end
+      end
+    end
+
+    // Note a rise of the minimum during a busy stretch
+    if (!busy || !busy_prev) begin
+      min_rose = 1'b0;
+      stretch_min = found ? min_value : '0;
+    end else if (found && (min_value > stretch_min)) begin
+      min_rose = 1'b1;
+    end
+    busy_prev = rst_n && busy;
+  end
+
+  // Record the scan position of each judged watermark for the busy test
+  always @(posedge clk) begin
+    if (rst_n && !restart && dut.pick_valid_r) begin
+      judge_ptr = 32'(dut.scan_ptr_r);
+      judge_source = 32'(dut.pick_source_r);
+      judge_count++;
+    end
   end
 
   // Feed the FIFOs from the lane queues
@@ -446,6 +554,32 @@ module tb_wm_tracker;
         send(lane, s, value);
         lane = (lane + 1 == NUM_LANES) ? 0 : lane + 1;
       end
+    end
+  endtask
+
+  // Follow busy from the offer or pick to its fall, which must be the cycle the value shows
+  task automatic watch_fall(input logic [TIME_W-1:0] value, input string what);
+    for (int unsigned count = 0; !busy; count++) begin
+      if (count > SETTLE_WAIT) begin
+        fail($sformatf("%s: busy never rose", what));
+        return;
+      end
+      wait_cycles(1);
+    end
+    for (int unsigned count = 0; busy; count++) begin
+      if (eff_wm >= value) begin
+        fail($sformatf("%s: effective watermark %0d with busy still high", what, eff_wm));
+        return;
+      end
+      if (count > 4 * SETTLE_WAIT) begin
+        fail($sformatf("%s: busy never fell", what));
+        return;
+      end
+      wait_cycles(1);
+    end
+    if (eff_wm != value) begin
+      fail($sformatf("%s: busy fell with the effective watermark %0d, expected %0d", what, eff_wm,
+                     value));
     end
   endtask
 
@@ -677,10 +811,76 @@ module tb_wm_tracker;
       restart = 1'b1;
       wait_cycles(1);
       restart = 1'b0;
+      if (!busy) begin
+        fail("busy low with a watermark held through the restart");
+      end
+      watch_fall(value, "watermark held through the restart");
       drain_lanes();
       wait_cycles(SETTLE_WAIT);
       expect_eff(value, "watermark popped before the restart");
       check_counts("restart after a pop");
+    end
+  endtask
+
+  // One watermark raising the minimum at every scan position, for three sources
+  task automatic test_busy();
+    int unsigned lead;
+    int unsigned sources[3];
+    int unsigned this_pass;
+    int unsigned next_pass;
+    logic [TIME_W-1:0] value;
+    $display("[%0d] busy against the scan position", cycle);
+    sources = '{0, 21, NUM_SOURCES - 1};
+    this_pass = 0;
+    next_pass = 0;
+    foreach (sources[i]) begin
+      next_enable  = '1;
+      tick_period  = 16'd0;
+      idle_timeout = 12'd0;
+      do_restart();
+      send_all(48'd50_000, int'(sources[i]));
+      send(0, sources[i], 48'd1000);
+      drain_lanes();
+      wait_cycles(SETTLE_WAIT);
+      expect_eff(48'd1000, "busy setup");
+      value = 48'd1000;
+
+      // Aim each watermark at one scan position, after a first one that measures how far the scan
+      // moves from a send to the judgement
+      lead = 0;
+      for (int unsigned position = 0; position <= NUM_SOURCES; position++) begin
+        int unsigned target;
+        int unsigned count_before;
+        target = position % NUM_SOURCES;
+        while (32'(dut.scan_ptr_r) != ((target + NUM_SOURCES - lead) % NUM_SOURCES)) begin
+          wait_cycles(1);
+        end
+        count_before = 32'(judge_count);
+        value += 48'd10;
+        send(position % NUM_LANES, sources[i], value);
+        watch_fall(value, $sformatf("source %0d at scan position %0d", sources[i], target));
+        if (32'(judge_count) != count_before + 1 || judge_source != sources[i]) begin
+          fail("busy test: the watermark was not judged once");
+        end
+        if (position == 0) begin
+          lead = (judge_ptr + NUM_SOURCES - target) % NUM_SOURCES;
+          continue;
+        end
+        if (judge_ptr != target) begin
+          fail($sformatf("busy test: judged at scan position %0d, aimed at %0d", judge_ptr, target));
+        end
+        if (sources[i] > target) begin
+          this_pass++;
+        end else begin
+          next_pass++;
+        end
+        wait_cycles(1 + position % 3);
+      end
+    end
+    $display("  busy falls checked: %0d read by the same pass, %0d by the next", this_pass,
+             next_pass);
+    if (this_pass == 0 || next_pass == 0) begin
+      fail("busy test missed a scan case");
     end
   endtask
 
@@ -800,6 +1000,24 @@ module tb_wm_tracker;
     fifo_peak = 0;
     fold_source = 0;
     fold_hits = 0;
+    last_pop_cycle = 0;
+    quiet_from = 0;
+    quiet_live_prev = '0;
+    quiet_enable_prev = '0;
+    busy_prev = 1'b0;
+    min_rose = 1'b0;
+    stretch_min = '0;
+    bound_checks = 0;
+    bound_tight = 0;
+    bound_at_rise = 0;
+    offer_checks = 0;
+    pick_checks = 0;
+    fall_checks = 0;
+    busy_falls = 0;
+    busy_after_pop_max = 0;
+    judge_ptr = 0;
+    judge_source = 0;
+    judge_count = 0;
     for (int unsigned h = 0; h < HISTORY; h++) begin
       live_history[h] = '0;
     end
@@ -829,6 +1047,7 @@ module tb_wm_tracker;
     test_stall();
     test_restart();
     test_restart_after_pop();
+    test_busy();
     test_round();
     test_random();
 
@@ -841,6 +1060,16 @@ module tb_wm_tracker;
     $display("MEASURED wm_pop_to_eff_latency max %0d cycles (bound %0d)", lat_pop_max,
              POP_TO_EFF_BOUND);
     $display("accepted %0d, regressed %0d", m_accepted, m_regressed);
+    $display("busy checks: %0d offers, %0d picks, %0d bounds (%0d equal, %0d at a fall after a rise)",
+             offer_checks, pick_checks, bound_checks, bound_tight, bound_at_rise);
+    $display("busy falls: %0d, %0d cycles checked for the fall bound", busy_falls, fall_checks);
+    $display("MEASURED wm_busy_after_last_pop max %0d cycles (bound %0d)", busy_after_pop_max,
+             POP_TO_EFF_BOUND);
+    if (offer_checks == 0 || pick_checks == 0 || bound_checks == 0 || bound_tight == 0
+        || bound_at_rise == 0 || fall_checks == 0 || busy_falls == 0) begin
+      fail("a busy check never ran");
+    end
+    $display("ran %0d cycles", cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
