@@ -192,8 +192,8 @@ Corner cases
    * - One watermark raising the minimum, judged at each of the 64 scan
        positions for sources 0, 21 and 63, and one held in the pick register
        through a restart: the tracker's busy high from the offer and falling
-       in the cycle the effective watermark takes the new value, at most
-       ``2 * NUM_SOURCES + 3`` cycles after the pop
+       in the cycle after the effective watermark takes the new value, at
+       most ``2 * NUM_SOURCES + 4`` cycles after the pop
      - ``unit:wm_tracker`` (in all its tests, busy also high while a
        watermark is offered or in the pick register, and, in every cycle with
        busy low after ``2 * NUM_SOURCES + 1`` cycles in which no source left

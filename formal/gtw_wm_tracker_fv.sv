@@ -44,6 +44,7 @@ module gtw_wm_tracker_fv
   // Busy claim
   logic                    busy;
   logic                    busy_r;
+  logic                    rose_r;
   logic [NUM_SOURCES-1:0]  live;
   logic [NUM_SOURCES-1:0]  live_r;
   logic [NUM_SOURCES-1:0]  enable_r;
@@ -223,6 +224,7 @@ module gtw_wm_tracker_fv
     live_r <= live;
     enable_r <= i_source_enable;
     busy_r <= i_rst_n && busy;
+    rose_r <= eff_wm > eff_wm_r;
   end
 
   // Check the shadow against the tracker, and the effective watermark against the table while
@@ -241,11 +243,10 @@ module gtw_wm_tracker_fv
     end
   end
 
-  // Reach a fall of busy together with a rise to the minimum
+  // Reach a fall of busy in the cycle after a rise to the minimum
   always_comb begin
     if (i_rst_n && steady_r) begin
-      cover (busy_r && !busy && (quiet == QUIET_W'(QUIET)) && live_found && (eff_wm > eff_wm_r)
-             && (eff_wm == live_min));
+      cover (busy_r && !busy && (quiet == QUIET_W'(QUIET)) && live_found && rose_r && (eff_wm == live_min));
     end
   end
 

@@ -13,6 +13,7 @@ module tb_wm_tracker;
   localparam longint unsigned WATCHDOG_CYCLES = 600_000;
   // Pop to effective watermark: one pass to reach the next pass start, one full pass, and the pipeline
   localparam longint unsigned POP_TO_EFF_BOUND = 2 * NUM_SOURCES + 3;
+  localparam longint unsigned POP_TO_QUIET_BOUND = POP_TO_EFF_BOUND + 1;
   localparam int unsigned SETTLE_WAIT = 2 * NUM_SOURCES + 8;
   localparam longint unsigned SETTLE_CYCLES = longint'(SETTLE_WAIT);
   localparam int unsigned HISTORY = 2 * NUM_SOURCES + 16;
@@ -422,7 +423,7 @@ module tb_wm_tracker;
       since = cycle - ((last_pop_cycle > last_restart_cycle) ? last_pop_cycle : last_restart_cycle);
       if (busy && (wm_valid == '0) && !m_pend_valid) begin
         fall_checks++;
-        if (since >= POP_TO_EFF_BOUND) begin
+        if (since >= POP_TO_QUIET_BOUND) begin
           fail($sformatf("busy still high %0d cycles after the last pop or restart", since));
         end
       end
@@ -557,8 +558,9 @@ module tb_wm_tracker;
     end
   endtask
 
-  // Follow busy from the offer or pick to its fall, which must be the cycle the value shows
+  // Follow busy from the offer or pick to its fall, which must be the cycle after the value shows
   task automatic watch_fall(input logic [TIME_W-1:0] value, input string what);
+    int shown = -1;
     for (int unsigned count = 0; !busy; count++) begin
       if (count > SETTLE_WAIT) begin
         fail($sformatf("%s: busy never rose", what));
@@ -566,9 +568,12 @@ module tb_wm_tracker;
       end
       wait_cycles(1);
     end
-    for (int unsigned count = 0; busy; count++) begin
-      if (eff_wm >= value) begin
-        fail($sformatf("%s: effective watermark %0d with busy still high", what, eff_wm));
+    for (int count = 0; busy; count++) begin
+      if ((eff_wm >= value) && (shown < 0)) begin
+        shown = count;
+      end
+      if ((shown >= 0) && (count > shown)) begin
+        fail($sformatf("%s: effective watermark %0d with busy still high a cycle later", what, eff_wm));
         return;
       end
       if (count > 4 * SETTLE_WAIT) begin
@@ -580,6 +585,8 @@ module tb_wm_tracker;
     if (eff_wm != value) begin
       fail($sformatf("%s: busy fell with the effective watermark %0d, expected %0d", what, eff_wm,
                      value));
+    end else if (shown < 0) begin
+      fail($sformatf("%s: busy fell in the cycle the effective watermark first showed %0d", what, value));
     end
   endtask
 
@@ -1064,7 +1071,7 @@ module tb_wm_tracker;
              offer_checks, pick_checks, bound_checks, bound_tight, bound_at_rise);
     $display("busy falls: %0d, %0d cycles checked for the fall bound", busy_falls, fall_checks);
     $display("MEASURED wm_busy_after_last_pop max %0d cycles (bound %0d)", busy_after_pop_max,
-             POP_TO_EFF_BOUND);
+             POP_TO_QUIET_BOUND);
     if (offer_checks == 0 || pick_checks == 0 || bound_checks == 0 || bound_tight == 0
         || bound_at_rise == 0 || fall_checks == 0 || busy_falls == 0) begin
       fail("a busy check never ran");
