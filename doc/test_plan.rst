@@ -127,9 +127,8 @@ Corner cases
        the ports and lanes, with the disable in the cycle of their beat or up
        to two cycles later and the drain write started 0 to 15 cycles after
        it, also with a next-window beat waiting in its lanes for a flush:
-       every event counted in its window, the window-end record out (or one
-       of the next two records) when DRAIN_DONE reads set, and the block idle
-       with the counters conserved
+       every event counted in its window, the window-end record out when
+       DRAIN_DONE reads set, and the block idle with the counters conserved
      - ``top:drain_in_flight``, ``unit:window_ctrl`` (no drain close or
        DRAIN_DONE while ``i_pipeline_busy`` is high, and a drain behind 1 to
        20 busy cycles that must close and flush the window whose records land
@@ -179,14 +178,14 @@ Corner cases
        quiet, with beats in flight, during a flush, behind a pending
        force-close, with beats held in lanes, during a skip or with
        corrections waiting: every event once in its window, conservation
-       at the first idle read, nothing but the output stage after it,
+       at the first idle read, no record out after DRAIN_DONE,
        STATUS 0x0D, CUR_WINDOW by the drain rule, and a run after the last
        drain (a known issue in the rounds with corrections waiting)
      - ``top:drain_random``
    * - No events and watermarks from all four sources that close window 0,
        then a disable 0 to 200 cycles after their beats and a drain:
        CUR_WINDOW 1 when DRAIN_DONE reads set and unchanged 2,000 cycles
-       later, nothing but the output stage after DRAIN_DONE, STATUS 0x0D
+       later, no record out after DRAIN_DONE, STATUS 0x0D
        (a known issue at the short delays)
      - ``top:drain_watermark_in_flight``
    * - One watermark raising the minimum, judged at each of the 64 scan

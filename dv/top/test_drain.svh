@@ -173,8 +173,8 @@ class drain_steps;
     end
   endtask
 
-  // The window-end record of the last drained window has left the port by the read that shows DRAIN_DONE,
-  // or is one of the next two records. Returns how many cycles it left before that read.
+  // The window-end record of the last drained window has left the port by the read that shows DRAIN_DONE.
+  // Returns how many cycles it left before that read.
   static function automatic longint window_end_lead(longint window, longint unsigned done_cycle,
                                                     longint unsigned done_beats, string label);
     if (!model.window_end_beat.exists(window)) begin
@@ -182,7 +182,7 @@ class drain_steps;
                          done_cycle, window));
       return 0;
     end
-    if (model.window_end_beat[window] > done_beats + OUTPUT_STAGE)
+    if (model.window_end_beat[window] > done_beats)
       tb_error($sformatf("%s: window-end of window %0d is record %0d, DRAIN_DONE read set after record %0d", label,
                          window, model.window_end_beat[window], done_beats));
     return longint'(done_cycle) - longint'(model.window_end_cycle[window]);
@@ -703,7 +703,7 @@ task automatic test_drain_watermark_in_flight();
     if (later_window != window)
       tb_error($sformatf("delay %0d: CUR_WINDOW moved from %0d to %0d after DRAIN_DONE", WM_FLIGHT_DELAYS[index],
                          window, later_window));
-    if (model.out_beats > done_beats + OUTPUT_STAGE)
+    if (model.out_beats > done_beats)
       tb_error($sformatf("delay %0d: %0d records, %0d of them window-end records, left after DRAIN_DONE",
                          WM_FLIGHT_DELAYS[index], model.out_beats - done_beats, model.out_window_ends - done_ends));
     if (model.out_window_ends != 1)

@@ -387,8 +387,8 @@ task automatic random_drain_round(int unsigned moments, gtw_config cfg, output r
   endcase
 endtask
 
-// Judge the drain: DRAIN_DONE and IDLE, no result or window-end past the output stage after DRAIN_DONE, STATUS
-// 0x0D, the final window by the drain rule, every event once in its window, and the counters against the model
+// Judge the drain: DRAIN_DONE and IDLE, no record after DRAIN_DONE, STATUS 0x0D, the final window by the drain
+// rule, every event once in its window, and the counters against the model
 task automatic random_drain_check(gtw_config cfg, random_drain_t drain, string label, output longint final_window);
   bit [31:0] status;
   counters_t counter;
@@ -432,11 +432,11 @@ task automatic random_drain_check(gtw_config cfg, random_drain_t drain, string l
   // Release the output and let it go quiet
   random_drain_steps::release_sink();
   wait_output_quiet(300, RANDOM_DONE_LIMIT);
-  after_records = model.out_results + model.out_window_ends - done_records;
-  if (done_seen && after_records > OUTPUT_STAGE)
-    tb_error($sformatf("%s: %0d results and window-end records left after the read that showed DRAIN_DONE", label,
-                       after_records));
-  if (done_seen && model.out_beats - idle_beats > OUTPUT_STAGE)
+  after_records = model.out_beats - done_beats;
+  if (done_seen && after_records != 0)
+    tb_error($sformatf("%s: %0d records left after the read that showed DRAIN_DONE, %0d of them results and window-end records",
+                       label, after_records, model.out_results + model.out_window_ends - done_records));
+  if (done_seen && model.out_beats != idle_beats)
     tb_error($sformatf("%s: %0d records left after the read at cycle %0d that showed DRAIN_DONE and IDLE", label,
                        model.out_beats - idle_beats, idle_cycle));
 
