@@ -169,7 +169,7 @@ Corner cases
    * - Forty late events with the output held, then a disable, a drain and
        4,000 cycles of STATUS reads: IDLE and DRAIN_DONE low while the
        corrections wait, then DRAIN_DONE with IDLE, CUR_WINDOW 0 and every
-       late event corrected once the output is released (a known issue)
+       late event corrected once the output is released
      - ``top:drain_corrections_held``
    * - Sixty rounds from idle, each with a random window length, lateness,
        origin and one to four sources, random events of the late, current,
@@ -180,14 +180,38 @@ Corner cases
        corrections waiting: every event once in its window, conservation
        at the first idle read, no record out after DRAIN_DONE,
        STATUS 0x0D, CUR_WINDOW by the drain rule, and a run after the last
-       drain (a known issue in the rounds with corrections waiting)
+       drain
      - ``top:drain_random``
    * - No events and watermarks from all four sources that close window 0,
        then a disable 0 to 200 cycles after their beats and a drain:
        CUR_WINDOW 1 when DRAIN_DONE reads set and unchanged 2,000 cycles
        later, no record out after DRAIN_DONE, STATUS 0x0D
-       (a known issue at the short delays)
      - ``top:drain_watermark_in_flight``
+   * - Forty keys of window 0 closed by the watermark with the output held,
+       3,000 cycles of held output, then one record let out every 300
+       cycles, with STATUS read in every cycle the register port takes a
+       read: IDLE low in every read formed while a result or the window-end
+       record is still to leave, set within 100 cycles of the last record
+       and in every read after it, table 0 flushing while held
+     - ``top:idle_output_held``
+   * - No events and watermarks of all four sources in two beats of one
+       cycle that close the empty window 0, with STATUS read in every cycle
+       the register port takes a read, once with the block left enabled
+       and once each with a disable 0, 2, 8, 20, 40 and 70 cycles after the
+       beats and a drain: IDLE set before the beats, IDLE and DRAIN_DONE low
+       in every read issued after the beats until the window-end record has
+       left, IDLE set after it, DRAIN_DONE only with IDLE, no record out
+       after the first read with DRAIN_DONE, STATUS 0x0D and CUR_WINDOW 1
+     - ``top:idle_watermark_in_flight``
+   * - Twenty-four results of window 0 held behind the output with forty
+       late corrections of window 0 in the correction ring, a disable and a
+       drain, 3,000 cycles of held output, then one record let out every 40
+       cycles with STATUS read in every cycle the register port takes a
+       read: the first read with DRAIN_DONE or IDLE after the last record,
+       nothing out after it, EVENTS_CORRECTED + DROPPED_LATE = EVENTS_LATE
+       at that read with the output stopped, no event dropped, STATUS 0x0D
+       and CUR_WINDOW 1
+     - ``top:drain_corrections_merger``
    * - One watermark raising the minimum, judged at each of the 64 scan
        positions for sources 0, 21 and 63, and one held in the pick register
        through a restart: the tracker's busy high from the offer and falling

@@ -15,6 +15,7 @@
 `include "test_drain.svh"
 `include "test_status.svh"
 `include "test_drain_random.svh"
+`include "test_busy.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -61,6 +62,9 @@ task automatic run_named_test(string name);
     "drain_corrections_held": test_drain_corrections_held();
     "drain_random": test_drain_random();
     "drain_watermark_in_flight": test_drain_watermark_in_flight();
+    "idle_output_held": test_idle_output_held();
+    "idle_watermark_in_flight": test_idle_watermark_in_flight();
+    "drain_corrections_merger": test_drain_corrections_merger();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
