@@ -734,6 +734,23 @@ and takes its events from the records that pass.
        drain: CUR_PANE 1 and pane 0's empty report finished when DRAIN_DONE
        reads set, CUR_PANE unchanged 2,000 cycles later, no other report,
        STATUS 0x0D (a known issue at the short delays)
+   * - ``hh:idle_watermark_in_flight``
+     - No events, ``P`` of 1 and watermarks from all four sources that
+       close pane 0, once with the engine left enabled and then with a
+       disable 0 to 100 cycles after their beats and a drain, with STATUS
+       read back to back throughout: 0x07 before the first beat, IDLE and
+       DRAIN_DONE low from that beat until pane 0's empty report-end has
+       left the port, then 0x07 (enabled) or 0x0D (drained) within 100
+       cycles and from then on, no record after the first read with
+       DRAIN_DONE, CUR_PANE 1 and no other report
+   * - ``hh:drain_output_held``
+     - Six keys above ``T`` in pane 0 with ``P`` of 2, the output held
+       through the disable, the drain and 3,000 cycles, then one ready
+       cycle every 300 cycles, with STATUS read back to back throughout:
+       IDLE and DRAIN_DONE low until the last of the 14 records of the
+       drain's two reports has left, then STATUS 0x0D within 4,096 cycles
+       and from then on, no record after the first read with DRAIN_DONE,
+       both reports exact and CUR_PANE 2
    * - ``hh:random_soak``
      - Two runs of random configuration (``P``, pane length, ``T``, ``K``,
        weights, origin, sources) over many panes, each mixing Zipf and
@@ -1100,6 +1117,23 @@ per line, with the cycle of the observation point in decimal:
        CUR_WINDOW 1 and STATUS 0x0D when DRAIN_DONE reads set, CUR_WINDOW
        unchanged 2,000 cycles later and no record after DRAIN_DONE (a known
        issue at the short delays)
+   * - ``du:idle_watermark_in_flight``
+     - No events and watermarks from all four sources that close window 0,
+       once with the counter left enabled and then with a disable 0 to 100
+       cycles after their beats and a drain, with STATUS read back to back
+       throughout and judged by the model as well: 0x07 before the first
+       beat, IDLE and DRAIN_DONE low from that beat until window 0's empty
+       window-end record has left the port, then 0x07 (enabled) or 0x0D
+       (drained) within 100 cycles and from then on, no record after the
+       first read with DRAIN_DONE, and CUR_WINDOW 1
+   * - ``du:drain_output_held``
+     - Events of campaigns 1, 2, 3, 5 and 8 in window 0, the output held
+       through the disable, the drain and 3,000 cycles, then one ready
+       cycle every 300 cycles, with STATUS read back to back throughout and
+       judged by the model as well: IDLE and DRAIN_DONE low until the
+       window-end record has left after the five results, then STATUS 0x0D
+       within 100 cycles and from then on, no record after the first read
+       with DRAIN_DONE, every result exact and CUR_WINDOW 1
    * - ``du:review_release_stall``
      - The output takes the five results of window 0 and then holds TREADY
        low for 3,000 cycles with the window-end record waiting. Parity 0

@@ -228,6 +228,7 @@ endfunction
 `include "test_version.svh"
 `include "test_corners.svh"
 `include "test_drain_random.svh"
+`include "test_busy.svh"
 
 // Run the task test_<name>
 task automatic run_named_test(string name);
@@ -265,6 +266,8 @@ task automatic run_named_test(string name);
     "drain_top_of_range": test_drain_top_of_range();
     "drain_random": test_drain_random();
     "drain_watermark_in_flight": test_drain_watermark_in_flight();
+    "idle_watermark_in_flight": test_idle_watermark_in_flight();
+    "drain_output_held": test_drain_output_held();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
