@@ -724,16 +724,16 @@ and takes its events from the records that pass.
        drain when quiet, in a report with or without the output held, behind
        a pending force-close, with beats held, with no data, during a skip or
        just after a closing watermark: every report exact, CUR_PANE within
-       the range the drain rule allows and unchanged after DRAIN_DONE, at
-       most the output stage after it, STATUS 0x0D, and an exact short run
-       after each drain (a known issue in the rounds with a closing
-       watermark)
+       the range the drain rule allows and unchanged after DRAIN_DONE, no
+       record after it, STATUS 0x0D, and an exact short run after each
+       drain (a known issue in the rounds with a closing watermark)
    * - ``hh:drain_watermark_in_flight``
      - No events, ``P`` of 1 and watermarks from all four sources that
        close pane 0, then a disable 0 to 200 cycles after their beats and a
        drain: CUR_PANE 1 and pane 0's empty report finished when DRAIN_DONE
-       reads set, CUR_PANE unchanged 2,000 cycles later, no other report,
-       STATUS 0x0D (a known issue at the short delays)
+       reads set, CUR_PANE unchanged 2,000 cycles later, no other report and
+       no record after DRAIN_DONE, STATUS 0x0D (a known issue at the short
+       delays)
    * - ``hh:idle_watermark_in_flight``
      - No events, ``P`` of 1 and watermarks from all four sources that
        close pane 0, once with the engine left enabled and then with a

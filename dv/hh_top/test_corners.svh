@@ -388,7 +388,8 @@ task automatic test_drain_watermark_in_flight();
     $display("drain_watermark_in_flight: disable %0d cycles after the watermarks, CUR_PANE %0d at DRAIN_DONE and %0d later, %0d records after it, %0d report-ends, STATUS %h",
              delay, pane, later_pane, output_records - done_records, model.out_reports, status);
 
-    // Check that the watermark close came before DRAIN_DONE and nothing moved after it
+    // Check that the watermark close came before DRAIN_DONE and nothing moved after it. DRAIN_DONE comes
+    // with IDLE, which needs the output stage empty, so no record may leave after it.
     if (pane != 1)
       tb_error($sformatf("delay %0d: CUR_PANE reads %0d at DRAIN_DONE, the watermark closes pane 0", delay, pane));
     if (later_pane != pane)
@@ -397,9 +398,9 @@ task automatic test_drain_watermark_in_flight();
       tb_error($sformatf("delay %0d: the report of pane 0 %s, after DRAIN_DONE was read at cycle %0d", delay,
                          (report_done == NEVER) ? "never finished" : $sformatf("finished at cycle %0d", report_done),
                          done_cycle));
-    if (output_records > done_records + OUTPUT_STAGE)
-      tb_error($sformatf("delay %0d: %0d records left after DRAIN_DONE, the output stage holds %0d", delay,
-                         output_records - done_records, OUTPUT_STAGE));
+    if (output_records != done_records)
+      tb_error($sformatf("delay %0d: %0d records, the last at cycle %0d, left after DRAIN_DONE was read at cycle %0d",
+                         delay, output_records - done_records, last_output_cycle, done_cycle));
 
     // The watermark close of an empty pane still writes a report-end with no results, and the drain
     // then finds no slot with data and writes no report of its own. So pane 0 has the only report.

@@ -4,7 +4,6 @@ localparam int unsigned DRAIN_RANDOM_ROUNDS = 120;
 localparam longint unsigned DRAIN_RANDOM_SEND_LIMIT = 60_000;
 localparam longint unsigned DRAIN_RANDOM_DONE_LIMIT = 200_000;
 localparam longint unsigned DRAIN_RANDOM_BACKPRESSURE_GAP = 8;
-localparam int unsigned DRAIN_RANDOM_RECORDS_AFTER_DONE = 2;
 
 class drain_random_steps;
   static hh_config cfg;
@@ -400,7 +399,7 @@ class drain_random_steps;
              what, model.cur, model.out_reports - reports_before, lowest, highest);
     if (output_records - records_at_done > records_after_done_max)
       records_after_done_max = output_records - records_at_done;
-    if (output_records - records_at_done > DRAIN_RANDOM_RECORDS_AFTER_DONE)
+    if (output_records != records_at_done)
       tb_error($sformatf("%s: %0d records left the port after STATUS read DRAIN_DONE", what,
                          output_records - records_at_done));
     if (model.cur != pane_at_done)
