@@ -726,14 +726,13 @@ and takes its events from the records that pass.
        just after a closing watermark: every report exact, CUR_PANE within
        the range the drain rule allows and unchanged after DRAIN_DONE, no
        record after it, STATUS 0x0D, and an exact short run after each
-       drain (a known issue in the rounds with a closing watermark)
+       drain
    * - ``hh:drain_watermark_in_flight``
      - No events, ``P`` of 1 and watermarks from all four sources that
        close pane 0, then a disable 0 to 200 cycles after their beats and a
        drain: CUR_PANE 1 and pane 0's empty report finished when DRAIN_DONE
        reads set, CUR_PANE unchanged 2,000 cycles later, no other report and
-       no record after DRAIN_DONE, STATUS 0x0D (a known issue at the short
-       delays)
+       no record after DRAIN_DONE, STATUS 0x0D
    * - ``hh:idle_watermark_in_flight``
      - No events, ``P`` of 1 and watermarks from all four sources that
        close pane 0, once with the engine left enabled and then with a
@@ -1109,14 +1108,12 @@ per line, with the cycle of the observation point in decimal:
        drain at the moments of ``hh:drain_random``: every result exact,
        CUR_WINDOW within the range the drain rule allows and unchanged
        after DRAIN_DONE, no record after it, STATUS read every 4 cycles
-       against the model, and an exact short run after each drain (a known
-       issue in the rounds with a closing watermark)
+       against the model, and an exact short run after each drain
    * - ``du:drain_watermark_in_flight``
      - No events and watermarks from all four sources that close window 0,
        then a disable 0 to 200 cycles after their beats and a drain:
        CUR_WINDOW 1 and STATUS 0x0D when DRAIN_DONE reads set, CUR_WINDOW
-       unchanged 2,000 cycles later and no record after DRAIN_DONE (a known
-       issue at the short delays)
+       unchanged 2,000 cycles later and no record after DRAIN_DONE
    * - ``du:idle_watermark_in_flight``
      - No events and watermarks from all four sources that close window 0,
        once with the counter left enabled and then with a disable 0 to 100

@@ -18,11 +18,13 @@ known_failed=0
 declare -A job_name=()
 declare -A job_start=()
 
-# Judge one finished simulation from its log and exit status
+# Judge one finished simulation from its log and exit status. Any ERROR line fails the test as
+# well, so that an assertion message counts even if the exit status were to miss it.
 judge() {
   local name=$1 status=$2 seconds=$3
   local log="$build/${name//:/_}.log"
-  if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+  if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
+    && ! grep -q "^ERROR" "$log"; then
     passed=$((passed + 1))
     echo "  $name passed in $seconds s: $(grep -E '^MEASURED' "$log" | tr '\n' ' ')"
   elif grep -qx -- "$name" <<<"$known"; then
