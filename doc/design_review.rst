@@ -646,8 +646,13 @@ The rows below broke, or could not be verified from the text.
        read that showed IDLE gets SLVERR if it lands in the flush. A skip
        earned in the same way opens the same gap.
      - moderate
-     - open
-     - open
+     - The tracker's busy now falls one cycle after the effective watermark takes
+       the new value, when window control's registered compares hold it, and
+       IDLE also stays low in a cycle that starts a skip. IDLE therefore stays
+       low from the watermark to the end of the close or skip.
+     - ``top:idle_watermark_in_flight``, ``hh:idle_watermark_in_flight``,
+       ``du:idle_watermark_in_flight``, ``unit:wm_tracker`` (busy falls in
+       the cycle after the new value shows), ``wm_tracker:prove``
    * - DS2
      - WINDOW_LEN 1,000, ORIGIN 0, LATENESS 0, sources 0 and 1 at 2,500 and
        1,500, TICK_PERIOD 16, IDLE_TIMEOUT 245, windows 1 and 2 empty, and
@@ -664,8 +669,13 @@ The rows below broke, or could not be verified from the text.
        A held output now makes this wait last as long as the output stays
        held.
      - moderate
-     - open
-     - open
+     - None in the design. The drain's last step keeps every condition of a
+       step (tables open, no flush, no load or skip, pipeline quiet) in each
+       cycle that it waits for the output, so a close taken meanwhile starts
+       a new step after its flush. The microarchitecture now says so.
+     - ``unit:window_ctrl`` (drains with the output held past the last flush
+       and random output stretches, a drain end only after a cycle with the
+       output, pipeline and tables quiet), ``window_ctrl:prove``
    * - DS3
      - The same window settings with sources 0 and 1 at 2,500 and 900,
        TICK_PERIOD 16, IDLE_TIMEOUT 200 and data in window 0. Source 1's
@@ -681,8 +691,11 @@ The rows below broke, or could not be verified from the text.
        close or skip empty windows after it, and the counter's test plan
        expects IDLE with every read of DRAIN_DONE.
      - minor
-     - open
-     - open
+     - None. A disabled block keeps its watermark rules and idle timeout
+       running. The specification now says that a drain waits for the
+       watermarks taken and not for timeouts, so a timeout that falls due
+       after DRAIN_DONE can still close or skip a window.
+     - Not tested. No test lets a source time out after a drain.
    * - DS4
      - 64 sources, WINDOW_LEN 1,000, ORIGIN 0, LATENESS 0, windows 0 and 1
        empty. Source 17 holds the minimum at 900 and every other source is
@@ -695,8 +708,11 @@ The rows below broke, or could not be verified from the text.
        pass that kept 900, and a drain can set DRAIN_DONE about 64 cycles
        before the next pass closes window 0.
      - moderate
-     - open
-     - open
+     - None in the design. A watermark stored in the cycle in which the scan
+       reads its source waits for the next pass. The microarchitecture now
+       says so.
+     - ``unit:wm_tracker`` (one watermark at each of the 64 scan positions
+       for sources 0, 21 and 63), ``wm_tracker:prove``
    * - DS5
      - The STATUS paragraph keeps a record inside until the output has taken
        it, and a watermark until the effective watermark has been formed
@@ -710,8 +726,13 @@ The rows below broke, or could not be verified from the text.
        tracker text does not say that its flags clear at the end of such a
        pass, which the drain and IDLE need.
      - minor
-     - open
-     - open
+     - Text only. The specification now says that a rejected or dropped
+       record, and an ignored or regressed watermark, leave the block where
+       they are dropped. The tracker's flags clear at the read of the last
+       source whether or not the pass found an active source, which the
+       microarchitecture now states.
+     - ``unit:wm_tracker`` (busy falls within ``2 * NUM_SOURCES + 4`` cycles
+       of the last pop with timeouts and regressions in the traffic)
    * - DS6
      - IDLE now needs the tracker's busy low, which covers the lane FIFOs,
        the pick register and every stored watermark, and a disabled block
@@ -723,8 +744,15 @@ The rows below broke, or could not be verified from the text.
        conservation cover task can no longer reach its cover of a watermark
        in the tracker at a restart, so that task fails.
      - minor
-     - open
-     - open
+     - The engine's cover of a watermark in the tracker at a restart is
+       unreachable now and was removed. Its top-level tests assert instead
+       that no restart meets a watermark in the pick register
+       (``a_restart_without_pick``). The specification's bullet on a
+       watermark inside at an enable from idle now says that this cannot
+       happen. The tracker keeps its handling of a pick through a restart,
+       which ``unit:wm_tracker`` still drives on each lane.
+     - ``hh_conservation:cover``, ``a_restart_without_pick`` in every engine
+       test, ``unit:wm_tracker``
    * - DS7
      - Engine disabled with ``P`` 1, data only in the slot of pane 7, no key
        at ``T`` and the output held. The drain closes pane 7, and its report
@@ -738,8 +766,9 @@ The rows below broke, or could not be verified from the text.
        counter's, the engine's interface specification says this only for a
        skip (in its Skip-ahead section), not for a report.
      - minor
-     - open
-     - open
+     - Text only. The reporter pulses ``o_done`` only once the output has
+       taken the report-end record. The microarchitecture now says so.
+     - ``hh:drain_output_held``, ``hh:idle_watermark_in_flight``
    * - DS8
      - The counter's notes say that the tracker's busy joins
        ``i_pipeline_busy`` so that a skip never overtakes a straggler,
@@ -752,5 +781,8 @@ The rows below broke, or could not be verified from the text.
        ``i_pipeline_busy`` at all, so the tracker's busy in it cannot be
        checked there.
      - minor
-     - open
-     - open
+     - Text only. The counter's notes now say that a skip waits for the parity
+       busy flags and the live bits, not for ``i_pipeline_busy``, and window
+       control's section lists the engine's busy terms.
+     - ``top:skip_gap`` and ``du:watermarks``, which take skips with the
+       tracker's busy in the pipeline-busy term
