@@ -11,7 +11,7 @@ Missed targets and weaknesses
 - Timing at full size rests on the synthesis estimate (``make synth``).
   Synthesis builds the netlist for 0.89 of the 3.0 ns period, and the setup
   slack of its layout estimate is judged against the whole period, with at
-  least 300 ps required. Gigha-TWA meets this by 42.1 ps. The full-size block
+  least 300 ps required. Gigha-TWA meets this by 47.7 ps. The full-size block
   is not laid out, so its wires and the placement of its 600 macros are not
   measured.
 - Impression and click counters cannot reach saturation in a top-level test
@@ -78,14 +78,14 @@ Distinct-user counter
 ---------------------
 
 - Timing at full size rests on the synthesis estimate (``make synth-du``),
-  checked as for Gigha-TWA, and the counter meets the requirement by 48.8 ps.
+  checked as for Gigha-TWA, and the counter meets the requirement by 39.5 ps.
   The read address of a full-size bank RAM drives all 64 macro rows, and its
   slack before buffering depends on how many other loads share the crossbar
   valid that selects it. The bank's stage 1 registers therefore load without
   an enable.
 - The user hash holds 160 flops per stage and 800 per lane, 3,200 in all,
   against the 2,000 that the flop budget of the design gave the four lanes.
-  The block's 25,577 flops are well within 45,000.
+  The block's 25,582 flops are well within 45,000.
 - With the export bit set, every campaign of a window with data is exported,
   7,168 export records per window, also for campaigns without events. The
   walk cannot know that a campaign is empty before its last read, and the

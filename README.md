@@ -238,10 +238,10 @@ Figures from the runs of the named make targets on release 1.2.2.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 39,236 | `make synth` |
+| Flops, full size | at most 45,000 | 39,241 | `make synth` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,915,200 (600 macros of 128 x 64) | `make synth` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +342.1 ps | `make synth` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +88.1 ps | `make synth` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +347.7 ps | `make synth` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +66.3 ps | `make synth` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 and 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`top:line_rate_zipf`) |
@@ -284,10 +284,10 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 37,518 | `make synth-hh` |
+| Flops, full size | at most 45,000 | 37,523 | `make synth-hh` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 2,097,152 (256 macros of 128 x 64) | `make synth-hh` |
 | Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +304.8 ps | `make synth-hh` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +99.1 ps | `make synth-hh` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +73.7 ps | `make synth-hh` |
 | Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 7 and 7 | `make test` (`hh:line_rate_uniform`, `hh:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events at `P` of 1, 3 and 6 | 0 | 0 at each `P` | `make test` (`hh:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events at `P` of 1, 3 and 6 | at most 1% of the cycles in which a port offered a beat | 0 at each `P` | `make test` (`hh:line_rate_zipf`) |
@@ -328,10 +328,10 @@ over the window.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flops, full size | at most 45,000 | 25,577 | `make synth-du` |
+| Flops, full size | at most 45,000 | 25,582 | `make synth-du` |
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,194,304 (512 macros of 128 x 64; 3,145,728 bits of 48-bit words) | `make synth-du` |
-| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +348.8 ps | `make synth-du` |
-| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +34.1 ps | `make synth-du` |
+| Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +339.5 ps | `make synth-du` |
+| Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +49.2 ps | `make synth-du` |
 | Peak queue occupancy, uniform keys and Zipf campaigns and users | derived depth 8 | 5 and 5 | `make test` (`du:line_rate_uniform`, `du:line_rate_zipf`) |
 | Back-pressure cycles, uniform campaigns and users, 200K events, export off and on | 0 | 0 and 0 | `make test` (`du:line_rate_uniform`) |
 | Back-pressure cycles, Zipf campaigns, 200K events | 0 | 0 | `make test` (`du:line_rate_zipf`) |
