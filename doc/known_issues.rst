@@ -42,6 +42,10 @@ Missed targets and weaknesses
   response register is reset. That earlier run wrote its RTL reference after
   the layout, from the sources of that moment, which ``make pnr`` no longer
   does, but this was not shown to be the cause.
+- A source timeout that falls due after DRAIN_DONE can still close or skip
+  a window, as the specification allows, because a drain waits for the
+  watermarks taken and not for timeouts. No test lets a source time out
+  after a drain in any of the three blocks.
 
 Heavy-hitter engine
 -------------------
@@ -64,6 +68,10 @@ Heavy-hitter engine
   The sketch bank proofs take up to about 170 s of processor time each, and
   up to 466 s of wall time with other jobs keeping the load average near 50
   on eight cores, inside the 900 s limit of ``make formal``.
+- The engine model's count of drain reports counts the report of a close
+  that a watermark accepted before the disable causes, so
+  ``hh:idle_watermark_in_flight`` leaves that check off and checks the one
+  report of pane 0 directly.
 - The soak test ``hh:random_soak`` checks the report-duration bound only on
   reports whose output stayed ready, about a third of its reports, and the
   report guarantee only on reports not marked incomplete, about 60% of them.
