@@ -301,9 +301,9 @@ period and judges the slack of its layout estimate against the whole 3.0 ns
 | Line and branch coverage of the RTL | at least 90% | 100.0% and 99.9% | `make coverage` |
 | Cover points of the test plan hit | 16 | 16 | `make coverage` |
 | Mutants | 30 killed, or proved equivalent, or at most 2 waived | 27 killed, 1 proved equivalent, 2 waived (reset values that no output shows) | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.261 ns, +1.298 ns | `make pnr-hh` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.062 ns, +0.007 ns | `make pnr-hh` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 113,000, 0 | `make pnr-hh` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.245 ns, +1.148 ns | `make pnr-hh` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.060 ns, +0.011 ns | `make pnr-hh` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 111,991, 0 | `make pnr-hh` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-hh` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-hh` |
 
@@ -317,7 +317,7 @@ keeps every datapath width, four rows, eight slots, both ports and four
 lanes, and shrinks only counts and depths: two banks of 32 cells per row, 8
 candidates per bank, four sources, a watermark FIFO of 4 and a largest `K`
 of 32. Its sketch rows are still built from macros. The engine synthesizes
-to 86,367 cells and 32 macros.
+to 86,247 cells and 32 macros.
 
 The overestimate is the reported estimate less the true count over the
 window, from `dv/scripts/hh_groupby.py`. The count-min figure beside it is
@@ -346,9 +346,9 @@ over the window.
 | Line and branch coverage of the counter's own RTL | at least 90% | 100.0% and 99.8% | `make coverage` |
 | Cover points of the test plan hit | 22 | 22 | `make coverage` |
 | Mutants | 30 killed, or proved equivalent, or at most 2 waived | 27 killed, 3 proved equivalent (reset values of pipeline tags) | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.229 ns, +1.352 ns | `make pnr-du` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.058 ns, +0.020 ns | `make pnr-du` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 109,236, 0 | `make pnr-du` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.218 ns, +1.156 ns | `make pnr-du` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.055 ns, +0.020 ns | `make pnr-du` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 110,167, 0 | `make pnr-du` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-du` |
 | Synthesized netlist, top-level data test from X, control outputs known from reset | pass | pass | `make pnr-du` |
 
@@ -362,7 +362,7 @@ keeps every datapath width, 256 registers per sketch, eight registers per
 word, four banks, both ports and four lanes, queue depth 8 and watermark
 FIFOs of 12, and shrinks only counts: 32 campaigns and four sources. Each
 bank RAM is 256 words of 48 bits, so it is still built from macros. The
-counter synthesizes to 90,128 cells and 16 macros.
+counter synthesizes to 90,560 cells and 16 macros.
 
 ### Formal proofs
 
