@@ -25,7 +25,7 @@ Missed targets and weaknesses
   machine. With other jobs keeping the load average near 45 on eight cores,
   it ran past the 900 s limit of ``make formal`` among four tasks at a time,
   and passed in 817 s when run alone.
-- The reduced-size layout synthesizes to 113,410 cells, above the 40,000 at
+- The reduced-size layout synthesizes to 113,448 cells, above the 40,000 at
   which a block is laid out unit by unit, because only the tables, ring and
   source table shrink with the parameters. It routes and meets timing whole
   (``make pnr``), but with little room: with the cells placed at a density
@@ -33,8 +33,11 @@ Missed targets and weaknesses
   routing capacity near the middle of a pin edge, and global routing
   stopped. At a density of 0.50 detailed routing left five end-of-line
   violations on M5 over the macro rows, also after a second call. With half
-  of the M5 capacity over the macros taken away in global routing, it routes
-  with no violation.
+  of the M5 capacity over the macros taken away in global routing, two
+  end-of-line violations on M5 remained at the edge of a macro with the
+  netlist of this release. With the same share also taken in a margin of
+  1 um around each macro, it routes with no violation. Setup slack at the
+  slow corner varied between +0.017 and +0.136 ns over these runs.
 - An earlier direct equivalence proof of the RTL against a routed netlist of
   an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
   258 frames. It was not reproduced: the direct proof passes at the old and

@@ -255,9 +255,9 @@ Figures from the runs of the named make targets on release 1.2.2.
 | Line and branch coverage of the RTL | at least 90% | 99.6% and 99.0% | `make coverage` |
 | Cover points of the test plan hit | 17 | 17 | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
-| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.141 ns, +1.197 ns | `make pnr` |
-| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.063 ns, +0.023 ns | `make pnr` |
-| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 185,297, 0 | `make pnr` |
+| Layout at reduced size: setup slack, slow and fast corner | at least 0 | +0.136 ns, +1.136 ns | `make pnr` |
+| Layout at reduced size: hold slack, slow and fast corner | at least 0 | +0.056 ns, +0.019 ns | `make pnr` |
+| Layout at reduced size: unrouted nets, DRC violations | 0, 0 | 0 of 178,367, 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist, top-level data test from X | pass | pass | `make pnr` |
 
@@ -273,7 +273,7 @@ queue depth 8 and a flush FIFO of 32. Only counts and depths shrink: two
 banks of four buckets, four sources, a watermark FIFO of 4 and a ring of 4 x
 32 entries. Four buckets of 1,152 bits are the smallest tables above the
 4,096-bit limit under which arrays stay in flops, so the tables and the ring
-are still built from macros. The block synthesizes to 113,410 cells and 156
+are still built from macros. The block synthesizes to 113,448 cells and 156
 macros.
 
 The full-size block is not laid out, so `make synth` builds for 89% of the
@@ -393,4 +393,4 @@ counter synthesizes to 90,560 cells and 16 macros.
   lanes, the saturation of the windows covered, bits outside register
   fields, the order of enable refusals, and what a drain and IDLE wait for.
 - Global routing of Gigha-TWA's reduced-size layout takes half of the M5
-  routing capacity over the macros.
+  routing capacity over the macros and in a margin of 1 um around them.
