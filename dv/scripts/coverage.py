@@ -160,7 +160,8 @@ def run(work_root, name, binary, seed, plusargs):
         log.write_text(output)
     seconds = time.monotonic() - start
     (work / "run.time").write_text(f"{seconds:.1f} s, {cpu:.1f} s CPU\n")
-    passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    passed = (status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+              and not any(line.startswith("ERROR") for line in output.splitlines()))
     return name, passed, data, seconds, cpu
 
 

@@ -1922,11 +1922,13 @@ module tb_window_ctrl;
       fail("no drain end or idle cycle was checked");
     end
     for (int m = OUTPUT_RANDOM; m <= OUTPUT_HELD; m++) begin
+      output_mode_e mode;
+      mode = output_mode_e'(m);
       if (drain_ends_behind_output[m] == 0 || drain_held_by_output[m] == 0) begin
-        fail($sformatf("no drain end was held by the output in mode %s", output_mode_e'(m).name()));
+        fail($sformatf("no drain end was held by the output in mode %s", mode.name()));
       end
       if (idle_behind_output[m] == 0 || idle_held_by_output[m] == 0) begin
-        fail($sformatf("idle was never held by the output in mode %s", output_mode_e'(m).name()));
+        fail($sformatf("idle was never held by the output in mode %s", mode.name()));
       end
     end
     if (drain_closes_behind_output == 0) begin
