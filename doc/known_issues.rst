@@ -112,6 +112,10 @@ Distinct-user counter
   steps running beside it on eight cores it ran past the 600 s limit of the
   mutant runner and was reported as a survivor, so ``make ci`` runs the
   mutants before those steps.
+- The coverage step of ``make ci`` took 3,896 s, because ``du:drain_random``
+  runs its 100 rounds for 2,495 s in the coverage build, whose testbenches
+  are compiled without optimization, and it starts after the counter's other
+  runs.
 - ``du_conservation:total`` is the slowest proof of the counter, about 200
   to 320 s of wall time with four tasks at a time, and 590 s in a ``make
   ci`` run beside the coverage step, inside the 900 s limit of ``make

@@ -199,17 +199,19 @@ stopping at the first failure, and then coverage and formal side by side,
 each with its own log in `build/`, which it prints when both have finished.
 It prints the wall time of each step and ends with one summary line. The
 times are from one run on 8 cores from a clean clone with an empty home
-folder, 36 minutes (2,160 s) in all. The two long steps share the cores, so
-each takes longer than it would alone.
+folder, 78 minutes (4,686 s) in all. The two long steps share the cores, so
+each takes longer than it would alone. The coverage step is the longest,
+because the counter's randomized drain test (`du:drain_random`) takes 2,495 s
+in the coverage build.
 
 | Step | What it checks | Time |
 |---|---|---|
-| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds of the three blocks, and the generated constant table against its generator | 22 s |
+| `make lint` | Verilator and slang on the full-size, formal-size and layout-size builds of the three blocks, and the generated constant table against its generator | 16 s |
 | `make elab` | the elaborated designs for latches, loops and undriven or multiply driven nets | 1 s |
-| `make test` | unit and top-level tests of the three blocks on fixed seeds, from random initial state, with the proved properties as assertions, run in parallel, and the self-test of the counter's NumPy checker. A failing test listed in `doc/known_issues.rst` is reported without failing the step | 316 s |
-| `make mutants` | that every one of the thirty deliberate faults of each block's mutant table fails its test, or is proved equivalent or waived with its reason | 536 s |
-| `make coverage` | at least 90% of each block's lines and branches over its unit and top-level tests in Verilator, and a hit of every cover point of the test plan, leaving out the data of a listed failing test | 1,284 s |
-| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 1,131 s |
+| `make test` | unit and top-level tests of the three blocks on fixed seeds, from random initial state, with the proved properties as assertions, run in parallel, and the self-test of the counter's NumPy checker. A failing test listed in `doc/known_issues.rst` is reported without failing the step | 257 s |
+| `make mutants` | that every one of the thirty deliberate faults of each block's mutant table fails its test, or is proved equivalent or waived with its reason | 515 s |
+| `make coverage` | at least 90% of each block's lines and branches over its unit and top-level tests in Verilator, and a hit of every cover point of the test plan, leaving out the data of a listed failing test | 3,896 s |
+| `make formal` | every proof and cover task of `doc/test_plan.rst`, four at a time | 896 s |
 
 `.ci/run` installs whatever open tool is missing, from Debian's packages with
 `apt-get`, and NumPy through `pip` when `python3` is not the system Python,
@@ -242,16 +244,16 @@ Figures from the runs of the named make targets on release 1.2.2.
 | SRAM, bits of the macros instantiated | at most 5.1 Mbit | 4,915,200 (600 macros of 128 x 64) | `make synth` |
 | Setup slack at 3.0 ns, slow corner, synthesis estimate of the layout | at least 300 ps | +347.7 ps | `make synth` |
 | Worst endpoint at 3.0 ns before buffering, slow corner | at least -100 ps | +66.3 ps | `make synth` |
-| Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 6 and 6 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
+| Peak queue occupancy, uniform and Zipf keys | derived depth 8 | 5 and 5 | `make test` (`top:line_rate_uniform`, `top:line_rate_zipf`) |
 | Back-pressure cycles, uniform keys, 200K events | 0 | 0 | `make test` (`top:line_rate_uniform`) |
 | Back-pressure cycles, Zipf keys, 200K events | at most 1% of the cycles in which a port offered a beat | 0 | `make test` (`top:line_rate_zipf`) |
-| Back-pressure cycles, datagrams of 46 records | reported | 30 of 103,274 (0.029%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
+| Back-pressure cycles, datagrams of 46 records | reported | 33 of 103,281 (0.032%), peak occupancy 8 | `make test` (`top:line_rate_datagram`) |
 | Spread of records served, storm | at most 4 | 3 | `make test` (`top:storm`) |
 | Longest head wait, storm | at most 8 cycles | 5 | `make test` (`top:storm`) |
 | Spilled keys at 12,288 keys per window | below 1 in 10,000 | 0 of 36,864 | `make test` (`top:table_pressure`) |
 | Close latency after the completing watermark | at most 224 cycles | 106 | `make test` (`top:watermark_skew`) |
-| Flush of 1,500 keys, output always ready | at most 2,112 cycles | 2,057 | `make test` (`top:flush_duration`) |
-| Flush of a full table (16,384 keys) | at most 18,789 cycles | 16,395 | `make test` (`top:flush_duration`) |
+| Flush of 1,500 keys, output always ready | at most 2,112 cycles | 2,061 | `make test` (`top:flush_duration`) |
+| Flush of a full table (16,384 keys) | at most 18,789 cycles | 16,394 | `make test` (`top:flush_duration`) |
 | Line and branch coverage of the RTL | at least 90% | 99.6% and 99.0% | `make coverage` |
 | Cover points of the test plan hit | 17 | 17 | `make coverage` |
 | Mutants killed | 30 | 30 of 30 | `make mutants` |
@@ -368,7 +370,7 @@ counter synthesizes to 90,560 cells and 16 macros.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Proof and cover tasks of the three blocks | all pass | 54 of 54 (22 of Gigha-TWA, 13 of the engine, 19 of the counter), 1,131 s on 8 cores beside the coverage step | `make formal` |
+| Proof and cover tasks of the three blocks | all pass | 55 of 55 (23 of Gigha-TWA, 13 of the engine, 19 of the counter), 896 s on 8 cores beside the coverage step | `make formal` |
 
 ## Changes since release 1.2
 
