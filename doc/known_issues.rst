@@ -116,10 +116,10 @@ Distinct-user counter
   runs its 100 rounds for 2,495 s in the coverage build, whose testbenches
   are compiled without optimization, and it starts after the counter's other
   runs.
-- ``du_conservation:total`` is the slowest proof of the counter, about 200
-  to 320 s of wall time with four tasks at a time, and 590 s in a ``make
-  ci`` run beside the coverage step, inside the 900 s limit of ``make
-  formal``.
+- The proof ``du_conservation:total`` is the slowest of the counter, about
+  200 to 320 s of wall time with four tasks at a time, and up to 590 s in a
+  ``make ci`` run beside the coverage step, inside the 900 s limit of
+  ``make formal``.
 - When a watermark passes several windows while a flush runs, a close that
   became pending during the flush takes effect when it ends, ahead of a
   skip. ``du:review_skip_during_flush`` therefore accepts either closes of
