@@ -1104,6 +1104,37 @@ module tb_window_ctrl;
     end
   endtask
 
+  // Wait for the drain to end and close its window of the model, counting the cycles it took
+  task automatic wait_drain_done(input string what, output int unsigned count);
+    for (count = 0; !drain_done; count++) begin
+      if (count > 5000) begin
+        fail($sformatf("%s: drain never finished", what));
+        break;
+      end
+      step_cycles(1);
+    end
+    drain_open = 1'b0;
+  endtask
+
+  // Check a finished drain: its closes, and its flushes unless scans_before is negative, released
+  // tables, the window reached and idle two cycles later
+  task automatic check_drain_end(input string what, input int unsigned closes_before, input int scans_before,
+                                 input int unsigned expected_closes, input longint unsigned window);
+    if (closes - closes_before != expected_closes
+        || (scans_before >= 0 && flushes_scan - scans_before != expected_closes)) begin
+      fail($sformatf("%s: %0d closes and %0d flushes before done, expected %0d", what, closes - closes_before,
+                     (scans_before >= 0) ? flushes_scan - scans_before : 0, expected_closes));
+    end
+    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
+      fail($sformatf("%s: done with a table live or not released", what));
+    end
+    expect_index(window + expected_closes, what);
+    step_cycles(2);
+    if (!idle) begin
+      fail($sformatf("%s: not idle after the drain", what));
+    end
+  endtask
+
   // Drain while disabled with none, one or two windows holding data
   task automatic run_drain(input int unsigned cur_records, input int unsigned next_records,
                            input int expected_closes, input string what);
@@ -1118,14 +1149,7 @@ module tb_window_ctrl;
     drain_open = 1'b1;
     step_cycles(1);
     drain_req = 1'b0;
-    for (count = 0; !drain_done; count++) begin
-      if (count > 5000) begin
-        fail($sformatf("%s: drain never finished", what));
-        break;
-      end
-      step_cycles(1);
-    end
-    drain_open = 1'b0;
+    wait_drain_done(what, count);
     if (expected_closes >= 0 && closes - closes_before != expected_closes) begin
       fail($sformatf(
            "%s: drain made %0d closes, expected %0d", what, closes - closes_before, expected_closes
@@ -1271,26 +1295,8 @@ module tb_window_ctrl;
     extra_busy = 1'b0;
 
     // Every close and flush completes before done
-    for (count = 0; !drain_done; count++) begin
-      if (count > 5000) begin
-        fail($sformatf("%s: drain never finished", what));
-        break;
-      end
-      step_cycles(1);
-    end
-    drain_open = 1'b0;
-    if (closes - closes_before != expected_closes || flushes_scan - scans_before != expected_closes) begin
-      fail($sformatf("%s: %0d closes and %0d flushes before done, expected %0d", what, closes - closes_before,
-                     flushes_scan - scans_before, expected_closes));
-    end
-    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
-      fail($sformatf("%s: done with a table live or not released", what));
-    end
-    expect_index(window + expected_closes, what);
-    step_cycles(2);
-    if (!idle) begin
-      fail($sformatf("%s: not idle after the drain", what));
-    end
+    wait_drain_done(what, count);
+    check_drain_end(what, closes_before, int'(scans_before), expected_closes, window);
     busy_drains++;
     if (count > busy_drain_latency_max) begin
       busy_drain_latency_max = count;
@@ -1396,18 +1402,7 @@ module tb_window_ctrl;
       step_cycles(1);
     end
     drain_open = 1'b0;
-    if (closes - closes_before != expected_closes || flushes_scan - scans_before != expected_closes) begin
-      fail($sformatf("%s: %0d closes and %0d flushes, expected %0d", what, closes - closes_before,
-                     flushes_scan - scans_before, expected_closes));
-    end
-    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
-      fail($sformatf("%s: done with a table live or not released", what));
-    end
-    expect_index(window + expected_closes, what);
-    step_cycles(2);
-    if (!idle) begin
-      fail($sformatf("%s: not idle after the drain", what));
-    end
+    check_drain_end(what, closes_before, int'(scans_before), expected_closes, window);
     output_held_drains++;
     pulse_enable();
     wait_until_open();
@@ -1438,25 +1433,8 @@ module tb_window_ctrl;
     output_stretch = stretch;
     step_cycles(1);
     drain_req = 1'b0;
-    for (count = 0; !drain_done; count++) begin
-      if (count > 5000) begin
-        fail($sformatf("%s: drain never finished", what));
-        break;
-      end
-      step_cycles(1);
-    end
-    drain_open = 1'b0;
-    if (closes - closes_before != expected_closes) begin
-      fail($sformatf("%s: %0d closes, expected %0d", what, closes - closes_before, expected_closes));
-    end
-    if (live[0] || live[1] || scan_busy || table_open != 2'b11) begin
-      fail($sformatf("%s: done with a table live or not released", what));
-    end
-    expect_index(window + expected_closes, what);
-    step_cycles(2);
-    if (!idle) begin
-      fail($sformatf("%s: not idle after the drain", what));
-    end
+    wait_drain_done(what, count);
+    check_drain_end(what, closes_before, -1, expected_closes, window);
     output_random_drains++;
     output_mode = OUTPUT_QUIET;
     pulse_enable();
