@@ -229,10 +229,16 @@ event time. The block keeps the latest watermark of each of its 64 sources.
   effective watermark, and an enable from idle follows a disable, so such an
   enable never meets a watermark inside the block.
 
-The block evaluates the minimum with a scan that visits one source per cycle,
-so the effective watermark follows a change within 64 cycles plus the
-watermark FIFO wait. A watermark that arrives for a source that the scan has
-already visited is taken into the same pass.
+The block evaluates the minimum with a scan that visits one source per
+cycle, 64 cycles a pass, and takes the pass minimum into the effective
+watermark at the end of each pass. A watermark for a source that the current
+pass has already read is folded into that pass. This can lower the pass
+minimum, as when an idle source rejoins below the others, but cannot raise
+it, because the pass holds the old value of that source. A raise of the
+minimum then waits for the next pass. A change therefore reaches the
+effective watermark within two passes, by 2 x 64 + 3 cycles after the
+watermark leaves its watermark FIFO. Before that come the path from its
+port to the FIFO and its wait in the FIFO behind the watermarks ahead of it.
 
 Counting and spills
 -------------------

@@ -393,6 +393,7 @@ counter synthesizes to 90,560 cells and 16 macros.
   disable, the beats a port still takes after a lane stops, the watermark
   rate, the tick rule while disabled, same-source watermarks on several
   lanes, the saturation of the windows covered, bits outside register
-  fields, the order of enable refusals, and what a drain and IDLE wait for.
+  fields, the order of enable refusals, what a drain and IDLE wait for, and
+  the time in which the effective watermark follows a change.
 - Global routing of Gigha-TWA's reduced-size layout takes half of the M5
   routing capacity over the macros and in a margin of 1 um around them.
