@@ -27,17 +27,12 @@ Missed targets and weaknesses
   and passed in 817 s when run alone.
 - The reduced-size layout synthesizes to 113,448 cells, above the 40,000 at
   which a block is laid out unit by unit, because only the tables, ring and
-  source table shrink with the parameters. It routes and meets timing whole
-  (``make pnr``), but with little room: with the cells placed at a density
-  of 0.60, the hold buffers on the input ports asked for up to 150% of the
-  routing capacity near the middle of a pin edge, and global routing
-  stopped. At a density of 0.50 detailed routing left five end-of-line
-  violations on M5 over the macro rows, also after a second call. With half
-  of the M5 capacity over the macros taken away in global routing, two
-  end-of-line violations on M5 remained at the edge of a macro with the
-  netlist of this release. With the same share also taken in a margin of
-  1 um around each macro, it routes with no violation. Setup slack at the
-  slow corner varied between +0.017 and +0.136 ns over these runs.
+  source table shrink with the parameters. It is laid out whole
+  (``make pnr``) and routes with little room, so the layout places the cells
+  at a density of 0.50, where the hold buffers on the input ports leave
+  global routing enough capacity near the pin edges, and global routing
+  takes half of the M5 capacity over the macros and within 1 um of them,
+  where the macros' pins and straps leave detailed routing little room.
 - An earlier direct equivalence proof of the RTL against a routed netlist of
   an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
   258 frames. It was not reproduced: the direct proof passes at the old and

@@ -42,8 +42,8 @@ export PLACE_DENSITY = 0.50
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_reset.tcl
 
-# Send fewer M5 wires across the macro rows and along their edges, where detailed routing left
-# end-of-line violations
+# Send fewer M5 wires across the macro rows and along their edges, where detailed routing can
+# leave end-of-line violations
 export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/macro_route_capacity.tcl
 
 # Check routing and slack at both corners after the final extraction
