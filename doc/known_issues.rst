@@ -33,13 +33,11 @@ Missed targets and weaknesses
   global routing enough capacity near the pin edges, and global routing
   takes half of the M5 capacity over the macros and within 1 um of them,
   where the macros' pins and straps leave detailed routing little room.
-- An earlier direct equivalence proof of the RTL against a routed netlist of
-  an older reduced size ended not equivalent at ``o_s_axil_bresp[1]`` after
-  258 frames. It was not reproduced: the direct proof passes at the old and
-  the new size, also with unknown reference values left free, and the write
-  response register is reset. That earlier run wrote its RTL reference after
-  the layout, from the sources of that moment, which ``make pnr`` no longer
-  does, but this was not shown to be the cause.
+- A direct equivalence proof of the RTL against a routed netlist of an
+  older reduced size once ended not equivalent at ``o_s_axil_bresp[1]``
+  after 258 frames, and its cause is not known: the direct proof passes at
+  the old and the new size, also with unknown reference values left free,
+  and the write response register is reset.
 - A source timeout that falls due after DRAIN_DONE can still close or skip
   a window, as the specification allows, because a drain waits for the
   watermarks taken and not for timeouts. No test lets a source time out

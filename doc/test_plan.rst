@@ -381,8 +381,7 @@ conservation proofs below, a fault shows as a failed induction step.
 ``bank_xbar:lanes4`` needs about 50 s of processor time. Run four tasks at a
 time by ``make formal`` on eight cores, it took 41 s beside the other three
 crossbar tasks, and 193 s in a run of every Gigha-TWA task while other jobs
-kept the load average near 45, well inside its 600 s limit. Under that load
-the earlier proof at depth 10 ran out of its 600 s. ``bank_xbar:lanes2``
+kept the load average near 45, well inside its 600 s limit. ``bank_xbar:lanes2``
 takes a few seconds.
 
 Both conservation sums are proved in steps, because one induction over
@@ -546,12 +545,12 @@ disable and IDLE waits for the tracker, so the engine's top-level tests
 assert instead that no restart meets a watermark in the tracker's pick
 register (``a_restart_without_pick``).
 
-``hh_conservation:marks`` found a lost watermark. An enable that starts a
-new run restarts the watermark tracker one cycle later, and a watermark
-popped in the cycle of the enable was still in the tracker's pick register
-during the restart, where it was neither stored nor counted. The tracker now
-keeps that watermark through the restart and judges it against the cleared
-table, and ``unit:wm_tracker`` restarts in the cycle after a pop on each lane.
+An enable that starts a new run restarts the watermark tracker one cycle
+later, so a watermark popped in the cycle of the enable is in the tracker's
+pick register during the restart. The tracker keeps it through the restart
+and judges it against the cleared table, so the watermark balance that
+``hh_conservation:marks`` proves holds through a restart, and
+``unit:wm_tracker`` restarts in the cycle after a pop on each lane.
 
 ``hh_conservation:cover`` is the longest task at about 190 s of processor
 time, and each induction of the engine takes at most 90 s. Both harnesses bind
