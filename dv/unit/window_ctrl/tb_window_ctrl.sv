@@ -1104,11 +1104,12 @@ module tb_window_ctrl;
     end
   endtask
 
-  // Wait for the drain to end and close its window of the model, counting the cycles it took
-  task automatic wait_drain_done(input string what, output int unsigned count);
+  // Wait for the drain to end, at most limit cycles, and close its window of the model, counting the
+  // cycles it took
+  task automatic wait_drain_done(input string what, output int unsigned count, input int unsigned limit = 5000);
     for (count = 0; !drain_done; count++) begin
-      if (count > 5000) begin
-        fail($sformatf("%s: drain never finished", what));
+      if (count > limit) begin
+        fail($sformatf("%s: drain not finished after %0d cycles", what, count));
         break;
       end
       step_cycles(1);
@@ -1394,14 +1395,7 @@ module tb_window_ctrl;
 
     // The drain ends once the output falls
     output_mode = OUTPUT_QUIET;
-    for (count = 0; !drain_done; count++) begin
-      if (count > 5000 || (release_after < 0 && count > OUTPUT_RELEASE_BOUND)) begin
-        fail($sformatf("%s: not done %0d cycles after the output went quiet", what, count));
-        break;
-      end
-      step_cycles(1);
-    end
-    drain_open = 1'b0;
+    wait_drain_done($sformatf("%s, output quiet", what), count, (release_after < 0) ? OUTPUT_RELEASE_BOUND : 5000);
     check_drain_end(what, closes_before, int'(scans_before), expected_closes, window);
     output_held_drains++;
     pulse_enable();
