@@ -5,7 +5,8 @@ SYNTH_TOP = $(TOP)
 SYNTH_FILE_LIST = $(RTL_F)
 SYNTH_SDC = syn/gtw.sdc
 SYNTH_RESET = i_rst_n
-SYNTH_TEST_LOG = $(BUILD)/test/top_line_rate_uniform.log
+SYNTH_TEST = top:line_rate_uniform
+SYNTH_TEST_LOG = $(SYNTH_DIR)/test/$(subst :,_,$(SYNTH_TEST)).log
 SYNTH_EFFORT = high
 SYNTH_THREADS = $(shell nproc)
 
@@ -38,20 +39,25 @@ SYNTH_ENV = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
   SYNTH_THREADS='$(SYNTH_THREADS)'
 
 SYNTH_OUTPUTS = $(addprefix $(SYNTH_DIR)/, synth.log elab.log elab_behavioural.sv $(SYNTH_TOP).v \
-  results.txt paths.txt endpoints.txt cells.txt memories.txt estimate.txt)
+  results.txt paths.txt endpoints.txt cells.txt memories.txt estimate.txt test.log)
 
-# Synthesize, size the RAM wrappers from the behavioural elaboration, report
+# Synthesize, elaborate the RAM wrappers, run the line-rate test, report.
+# The test runs here on the same tree as the netlist, so that no log of an earlier run is judged.
 define SYNTH_RUN
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@echo "synth: $(SYNTH_TOP) into $(SYNTH_DIR), log synth.log"
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_OUTPUTS)
+	@rm -rf $(SYNTH_OUTPUTS) $(SYNTH_DIR)/test
 	@$(SYNTH_ENV) gatesyn tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 30 $(SYNTH_DIR)/synth.log; echo "synth: synthesis failed"; exit 1; }
 	@echo "synth: elaborating RAM wrappers, log elab.log"
 	@gatesyn elab --keep-hier --top $(SYNTH_TOP) -f $(SYNTH_FILE_LIST) \
 	  -o $(SYNTH_DIR)/elab_behavioural.sv > $(SYNTH_DIR)/elab.log 2>&1 \
 	  || { tail -n 30 $(SYNTH_DIR)/elab.log; echo "synth: elaboration failed"; exit 1; }
-	python3 tools/synth_report.py --dir $(SYNTH_DIR) --top $(SYNTH_TOP) \
-	  --macro $(SYNTH_MACRO) --test-log $(SYNTH_TEST_LOG)
+	@echo "synth: running $(SYNTH_TEST) for the peak queue occupancy, log test.log"
+	@TESTS='$(SYNTH_TEST)' SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" \
+	  RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' BUILD_DIR=$(abspath $(SYNTH_DIR))/test \
+	  dv/run_tests.sh > $(SYNTH_DIR)/test.log 2>&1 || true
+	python3 tools/synth_report.py --dir $(SYNTH_DIR) --top $(SYNTH_TOP) --macro $(SYNTH_MACRO) \
+	  --test $(SYNTH_TEST) --test-output $(SYNTH_DIR)/test.log --test-log $(SYNTH_TEST_LOG)
 endef

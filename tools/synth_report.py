@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesis figures of gatesyn's reports against the area and timing targets."""
+"""Synthesis figures of gatesyn's reports and the line-rate test's queue occupancy against their targets."""
 
 import argparse
 import math
@@ -184,8 +184,17 @@ def parse_macros(out_dir, top, macro, wrappers):
     return len(names), per_wrapper
 
 
-# Peak queue occupancy of the line-rate test
-def parse_occupancy(test_log):
+# Peak queue occupancy and verdict of the line-rate test
+def parse_occupancy(test, test_output, test_log):
+    if not test_output.is_file():
+        return None, False, f"not measured: no output of the test runner {test_output}"
+    verdict_line = re.compile(rf"^\s+{re.escape(test)} "
+                              r"(passed in \d+ s|FAILED|failed, listed as a known issue)")
+    verdicts = [match.group(1) for match in map(verdict_line.match, test_output.read_text().splitlines())
+                if match]
+    if len(verdicts) != 1:
+        return None, False, f"not measured: {len(verdicts)} verdicts on {test} in {test_output}"
+    passed = verdicts[0].startswith("passed")
     key = re.compile(r"\b(?:peak_queue_occupancy|queue_peak)\s*[=:]\s*(\S+)")
     if not test_log.is_file():
         return None, False, f"not measured: no test log {test_log}"
@@ -196,8 +205,7 @@ def parse_occupancy(test_log):
     value = key.search(lines[-1]).group(1)
     if not value.isdigit():
         raise ReportError(f"cannot read the occupancy in '{lines[-1]}'")
-    passed = "TEST PASSED" in text and "TEST FAILED" not in text
-    return int(value), passed, str(test_log)
+    return int(value), passed, f"{test}, {test_log}"
 
 
 def verdict(passed):
@@ -210,6 +218,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--macro", required=True)
     parser.add_argument("--ram-module", default="gtw_ram_1r1w")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--test-output", required=True, type=Path)
     parser.add_argument("--test-log", required=True, type=Path)
     args = parser.parse_args()
 
@@ -231,7 +241,7 @@ def main():
     wrappers = find_wrappers(modules, args.top, args.ram_module)
     units = [name for child, name in modules[args.top]["instances"] if child in modules]
     macro_instances, per_wrapper = parse_macros(args.dir, args.top, args.macro, wrappers)
-    occupancy, test_passed, occupancy_source = parse_occupancy(args.test_log)
+    occupancy, test_passed, occupancy_source = parse_occupancy(args.test, args.test_output, args.test_log)
 
     # Cross-check counts and slacks of the reports
     if flops != int(results["registers"]):
