@@ -158,12 +158,12 @@ synth: | $(BUILD)
 # Synthesize the full-size heavy-hitter engine and check the same targets
 synth-hh: | $(BUILD)
 	$(MAKE) --no-print-directory synth TOP=$(HH_TOP) RTL_F=$(HH_F) SYNTH_DIR=$(abspath $(BUILD))/synth_hh \
-	  SYNTH_TEST_LOG=$(abspath $(BUILD))/test/hh_line_rate_uniform.log
+	  SYNTH_TEST=hh:line_rate_uniform
 
 # Synthesize the full-size distinct-user counter and check the same targets
 synth-du: | $(BUILD)
 	$(MAKE) --no-print-directory synth TOP=$(DU_TOP) RTL_F=$(DU_F) SYNTH_DIR=$(abspath $(BUILD))/synth_du \
-	  SYNTH_TEST_LOG=$(abspath $(BUILD))/test/du_line_rate_uniform.log
+	  SYNTH_TEST=du:line_rate_uniform
 
 # Sweep the counter's estimator with its hash and check the accuracy targets
 du-accuracy:

@@ -223,7 +223,9 @@ These targets run outside CI, as release checks:
 
 - `make synth`, `make synth-hh` and `make synth-du` synthesize the
   full-size Gigha-TWA, engine and counter and check the area and timing
-  targets.
+  targets. Each also runs its block's uniform line-rate test in the
+  simulator for the peak queue occupancy, so it needs no earlier
+  `make test`.
 - `make pnr`, `make pnr-hh` and `make pnr-du` lay out the reduced size of
   each block and check routing, timing, equivalence and the gate-level test.
 - `make du-accuracy` sweeps the counter's estimator with its hash over 100
@@ -397,3 +399,6 @@ counter synthesizes to 90,560 cells and 16 macros.
   the time in which the effective watermark follows a change.
 - Global routing of Gigha-TWA's reduced-size layout takes half of the M5
   routing capacity over the macros and in a margin of 1 um around them.
+- `make synth`, `make synth-hh` and `make synth-du` run their block's
+  uniform line-rate test themselves, so each can run on a clean checkout
+  without an earlier `make test`.
