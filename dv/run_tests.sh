@@ -103,4 +103,10 @@ done
 
 echo "known issues failing as listed: $known_failed"
 echo "$passed passed, $failed failed"
+
+# Fail a run in which no test matched the selection
+if [ $((passed + failed + known_failed)) -eq 0 ]; then
+  echo "no test matches '$only'"
+  exit 1
+fi
 [ $failed -eq 0 ]
