@@ -216,10 +216,16 @@ in the coverage build.
 `.ci/run` installs whatever open tool is missing, from Debian's packages with
 `apt-get`, and NumPy through `pip` when `python3` is not the system Python,
 and then runs `make ci`. A tool that it cannot install stops it with one line
-that names the tool. Logs go to `build/`, or to the folder given with
-`BUILD=`.
+that names the tool.
 
-These targets run outside CI, as release checks:
+The make targets write their logs and outputs to `build/`, or to the folder
+given on the command line (`make test BUILD=../gtw-build`). Given `TESTS`,
+`make test` runs only the named tests
+(`make test TESTS="top:line_rate_uniform unit:wm_tracker"`), and fails when
+no test matches.
+
+These targets run outside CI, as release checks. They need `FLOW_HOME` set
+to the flow folder of OpenROAD-flow-scripts, whose ASAP7 platform they use.
 
 - `make synth`, `make synth-hh` and `make synth-du` synthesize the
   full-size Gigha-TWA, engine and counter and check the area and timing
