@@ -6,7 +6,6 @@ SYNTH_FILE_LIST = $(RTL_F)
 SYNTH_SDC = syn/gtw.sdc
 SYNTH_RESET = i_rst_n
 SYNTH_TEST = top:line_rate_uniform
-SYNTH_TEST_LOG = $(SYNTH_DIR)/test/$(subst :,_,$(SYNTH_TEST)).log
 SYNTH_EFFORT = high
 SYNTH_THREADS = $(shell nproc)
 
@@ -41,7 +40,7 @@ SYNTH_ENV = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
 SYNTH_OUTPUTS = $(addprefix $(SYNTH_DIR)/, synth.log elab.log elab_behavioural.sv $(SYNTH_TOP).v \
   results.txt paths.txt endpoints.txt cells.txt memories.txt estimate.txt test.log)
 
-# Synthesize, elaborate the RAM wrappers, run the line-rate test, report.
+# Synthesize, elaborate the RAM wrappers, run the line-rate test, report
 # The test runs here on the same tree as the netlist, so that no log of an earlier run is judged.
 define SYNTH_RUN
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -59,5 +58,6 @@ define SYNTH_RUN
 	  RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' BUILD_DIR=$(abspath $(SYNTH_DIR))/test \
 	  dv/run_tests.sh > $(SYNTH_DIR)/test.log 2>&1 || true
 	python3 tools/synth_report.py --dir $(SYNTH_DIR) --top $(SYNTH_TOP) --macro $(SYNTH_MACRO) \
-	  --test $(SYNTH_TEST) --test-output $(SYNTH_DIR)/test.log --test-log $(SYNTH_TEST_LOG)
+	  --test $(SYNTH_TEST) --test-output $(SYNTH_DIR)/test.log \
+	  --test-log $(SYNTH_DIR)/test/$(subst :,_,$(SYNTH_TEST)).log
 endef

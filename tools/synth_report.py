@@ -205,6 +205,7 @@ def parse_occupancy(test, test_output, test_log):
     value = key.search(lines[-1]).group(1)
     if not value.isdigit():
         raise ReportError(f"cannot read the occupancy in '{lines[-1]}'")
+    passed = passed and "TEST PASSED" in text and "TEST FAILED" not in text
     return int(value), passed, f"{test}, {test_log}"
 
 
