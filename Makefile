@@ -27,6 +27,10 @@ DU_LINT_WAIVERS := rtl/gtw_du_lint.vlt
 # The counter, like the engine, uses part of the shared package and leaves shared outputs open.
 DU_SLANG_WAIVERS := $(HH_SLANG_WAIVERS)
 
+# Test runner with the simulator's options, also used by the synthesis runs
+RUN_TESTS = SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
+  dv/run_tests.sh
+
 # Steps of make ci: the first ones in order, then the long ones side by side, each with its own log.
 # The mutants run before the others, because their equivalence proofs have a wall-clock limit that
 # the coverage and formal steps beside them can push a proof past.
@@ -127,8 +131,7 @@ elab: | $(BUILD)
 test: | $(BUILD)
 	python3 dv/scripts/check_regs_header.py
 	python3 dv/scripts/du_groupby.py --selftest
-	SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' \
-	  BUILD_DIR=$(abspath $(BUILD))/test dv/run_tests.sh
+	BUILD_DIR=$(abspath $(BUILD))/test $(RUN_TESTS)
 
 # Run the deliberate test bugs of the mutant table against their tests
 mutants: | $(BUILD)
