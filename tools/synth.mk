@@ -54,9 +54,8 @@ define SYNTH_RUN
 	  -o $(SYNTH_DIR)/elab_behavioural.sv > $(SYNTH_DIR)/elab.log 2>&1 \
 	  || { tail -n 30 $(SYNTH_DIR)/elab.log; echo "synth: elaboration failed"; exit 1; }
 	@echo "synth: running $(SYNTH_TEST) for the peak queue occupancy, log test.log"
-	@TESTS='$(SYNTH_TEST)' SIM="$(SIM)" SIM_SEED="$(SIM_SEED)" \
-	  RANDOM_INIT_FMT='$(call SIM_RANDOM_INIT,%s,%s)' BUILD_DIR=$(abspath $(SYNTH_DIR))/test \
-	  dv/run_tests.sh > $(SYNTH_DIR)/test.log 2>&1 || true
+	@TESTS='$(SYNTH_TEST)' BUILD_DIR=$(abspath $(SYNTH_DIR))/test $(RUN_TESTS) \
+	  > $(SYNTH_DIR)/test.log 2>&1 || true
 	python3 tools/synth_report.py --dir $(SYNTH_DIR) --top $(SYNTH_TOP) --macro $(SYNTH_MACRO) \
 	  --test $(SYNTH_TEST) --test-output $(SYNTH_DIR)/test.log \
 	  --test-log $(SYNTH_DIR)/test/$(subst :,_,$(SYNTH_TEST)).log
